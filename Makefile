@@ -1,0 +1,44 @@
+# vox_scan build: lint, test, elab. Outputs go to build/.
+SHELL := /bin/bash
+BUILD ?= build
+export TMPDIR ?= /tmp
+
+RTL_FILES := $(filter-out +incdir+%,$(shell cat rtl/vox_scan.f))
+CHK_FILES := $(shell cat rtl/checkers.f)
+DEFS := rtl/vox_scan_defs.vh
+
+# Simulation: assertions on, random initial state (seeded per run by
+# run_seeds.sh). Lint warnings are the lint target's job, not the simulator's.
+VSIM_FLAGS := --binary --timing --assert -j 0 -Irtl \
+	--x-initial unique --x-assign unique -Wno-lint -Wno-style \
+	-CFLAGS -O1
+
+.PHONY: all lint test elab unit clean
+all: lint test elab
+
+# ---------------------------------------------------------------- unit tests
+# Each tests/unit/<name>/unit.mk appends <name> to UNITS and sets
+# <name>_SRCS, <name>_TOP, <name>_SEEDS and optionally <name>_ARGS.
+UNITS :=
+include $(sort $(wildcard tests/unit/*/unit.mk))
+
+define UNIT_RULES
+$(BUILD)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS) $(DEFS)
+	@mkdir -p $$(@D)
+	verilator $(VSIM_FLAGS) --top-module $$($(1)_TOP) -Mdir $$(@D) \
+		$$($(1)_SRCS) > $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
+.PHONY: unit-$(1)
+unit-$(1): $(BUILD)/unit/$(1)/V$$($(1)_TOP)
+	tests/run_seeds.sh $$< $(BUILD)/unit/$(1)/logs 600 $$($(1)_SEEDS) -- $$($(1)_ARGS)
+endef
+$(foreach u,$(UNITS),$(eval $(call UNIT_RULES,$(u))))
+
+unit: $(addprefix unit-,$(UNITS))
+
+# ---------------------------------------------------------------- top level
+include $(wildcard tests/top/top.mk)
+
+test: unit $(TOP_TESTS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,648 @@
+=====================================================
+vox_scan: boundary scan with a TCK stall guard
+=====================================================
+
+vox_scan is an IEEE 1149.1 test access port (TAP) and boundary-scan register
+for a digital I/O chip that drives railway-interlocking safety outputs. It
+adds a *stall guard*: when EXTEST owns the pins and TCK stops, every output
+pin is put into its configured safe state, TDO_oe is dropped, and an event is
+reported. The guard runs on the system clock, is configured over a
+valid/ready word stream and reports over a valid/ready record stream.
+
+The protection is done on purpose and only where it belongs. A
+microcontroller described in *Fehlersuche innerhalb des µ-Controllers vom
+Typ PIC32MX* (section "Messergebnisse") sent TDO and every pin to high-Z
+whenever TCK ran below 500 Hz, even under SAMPLE/PRELOAD. vox_scan never
+touches the pins under SAMPLE/PRELOAD; it acts only while EXTEST owns them.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Block diagram
+=============
+
+::
+
+          TCK domain (tck, trst_n)                 |      clk_sys domain (rst_sys)
+                                                   |
+  tms --> tap_ctrl --state--> ir --instr_*--+      |
+  tdi -->   |   |              ^            |      |
+            |   |   guard_tripped (sync_bit)|<-----|---- guard_tripped
+            |   +--> dr_regs (BYPASS, IDCODE)      |
+            |   +--> bsr (52 cells) --upd_o/oe--+  |
+            |            |                      |  |
+            |        tdo (negedge) -------------|--|--- & ~override --> tdo, tdo_oe
+            |                                   |  |
+            +--> tck_activity (toggle) ==sync==>|==|==> stall_guard --override--+
+            +--> tap_tlr              ==sync==>|==|==>   ^   |                 |
+            ir.instr_extest          ==sync==>|==|==>    |   +--records--+     |
+            |                                   |  |  cfg_lock           |     |
+            +--> evt_src --> evt_fifo (4, Gray) |==|==>  |  <== s_cfg    v     |
+                                                |  |  cfg_ctrl --rec--> evt_arb --> m_evt
+                                                |  |     | safe set            |
+  core_o, core_oe ---------------------------> pad_mux <-+---------------------+
+  pad_o, pad_oe <------------------------------  (combinational)
+  pad_i --------------------------------------> core_i, bsr capture
+
+``==>`` marks a clock-domain crossing; each one is listed in `Clock-domain
+crossings`_. ``pad_mux`` is combinational; its selects come from a TCK flop
+(``instr_extest``), a TCK flop (``tap_tlr``) and a clk_sys flop
+(``guard_override``).
+
+Ports
+=====
+
+Widths use the parameters below. Reset values are those held while the
+named reset is asserted.
+
+=================  ====  ==================  ========  ==============================
+port               dir   width               domain    reset value / notes
+=================  ====  ==================  ========  ==============================
+tck                in    1                   TCK       test clock
+trst_n             in    1                   async     TAP reset, active low
+tms                in    1                   TCK       sampled on tck rising edge
+tdi                in    1                   TCK       sampled on tck rising edge
+tdo                out   1                   TCK       0 (trst_n); changes on tck falling edge
+tdo_oe             out   1                   TCK/comb  0 (trst_n); high in Shift-IR/Shift-DR only, forced 0 by the override
+clk_sys            in    1                   clk_sys   system clock
+rst_sys            in    1                   clk_sys   synchronous, active high, held >= 4 cycles
+core_o             in    N_BIDIR             core      core output data
+core_oe            in    N_BIDIR             core      core output enable, 1 = drive
+core_i             out   N_BIDIR+N_IN        comb      = pad_i, always
+pad_o              out   N_BIDIR             comb      see `Pad multiplexer`_
+pad_oe             out   N_BIDIR             comb      see `Pad multiplexer`_
+pad_i              in    N_BIDIR+N_IN        pad       bidirectional pins first, then inputs
+s_cfg_valid        in    1                   clk_sys   config word valid
+s_cfg_ready        out   1                   clk_sys   0 (rst_sys)
+s_cfg_data         in    32                  clk_sys   config word
+m_evt_valid        out   1                   clk_sys   0 (rst_sys)
+m_evt_ready        in    1                   clk_sys   record sink ready
+m_evt_data         out   32                  clk_sys   event record, held while valid
+guard_tripped      out   1                   clk_sys   0 (rst_sys); 1 while the guard is TRIPPED (interrupt level)
+=================  ====  ==================  ========  ==============================
+
+Parameters
+==========
+
+=============  =============  ===============================  ===========================================
+parameter      default        legal range                      elaboration check
+=============  =============  ===============================  ===========================================
+N_BIDIR        16             1 .. 256                         yes
+N_IN           4              0 .. any                         yes (not negative)
+IR_LEN         5              3 .. 20                          yes (bit 2 holds the guard status; the
+                                                               UPDATE_IR record value is 20 bits)
+IDCODE         32'h1B5C_A0C3  bit 0 = 1                        yes
+IDCODE_OP      5'b00001       IR_LEN bits                      distinct, not all ones
+SAMPLE_OP      5'b00010       IR_LEN bits                      distinct, not all ones
+EXTEST_OP      5'b00110       IR_LEN bits                      distinct, not all ones, not all zeros
+STALL_CYCLES   800000         64 .. 2^20 - 1                   yes
+RESET_SAFE_O   all 0          N_BIDIR bits                     -
+RESET_SAFE_OE  all 0          N_BIDIR bits                     -
+=============  =============  ===============================  ===========================================
+
+BYPASS is all ones at any IR_LEN. EXTEST may not be all zeros so that a TDI
+stuck low cannot select it. STALL_CYCLES = 800,000 is 2 ms at 400 MHz, one
+period of a 500 Hz TCK. An illegal setting instances a module named after
+the broken rule (``vox_scan_param_error_...``), which stops elaboration in
+every tool.
+
+The default cell count is 3 x 16 + 4 = 52 cells, as on the device of the
+PIC32MX fault-tracing paper (section "JTAG-Aufbau").
+
+TAP controller
+==============
+
+The 16-state controller of IEEE 1149.1, clocked on the tck rising edge.
+trst_n low forces Test-Logic-Reset asynchronously; five tck rising edges with
+tms = 1 reach it from any state. State codes are the 4-bit codes of the
+standard (``TAP_*`` in ``rtl/vox_scan_defs.vh``).
+
+::
+
+   Test-Logic-Reset (F) --0--> Run-Test/Idle (C) --1--+     F stays on 1, C stays on 0
+        ^                                             v
+        +----------1---------- Select-IR (4) <--1-- Select-DR (7) <-- 1 from Update-xR
+                                 |0                   |0
+                                 v                    v
+                            Capture-IR (E)        Capture-DR (6)
+                                 |0   \1               |0   \1
+                                 v     \               v     \
+                            Shift-IR (A) |        Shift-DR (2) |      Shift stays on 0
+                                 |1      |             |1      |
+                                 v       v             v       v
+                            Exit1-IR (9)          Exit1-DR (1)
+                                 |0   \1               |0   \1
+                                 v     \               v     \
+                            Pause-IR (B) |        Pause-DR (3) |      Pause stays on 0
+                                 |1      |             |1      |
+                                 v       |             v       |
+                            Exit2-IR (8) |        Exit2-DR (0) |      Exit2 -0-> Shift
+                                 |1      |             |1      |
+                                 v       v             v       v
+                            Update-IR (D)         Update-DR (5)       Update -0-> Run-Test/Idle
+
+The table below is the full next-state function; the diagram is its picture.
+
+=============  ==========  ==========  ==============================================
+state          tms = 0     tms = 1     action on this state's tck edge
+=============  ==========  ==========  ==============================================
+Test-Logic-R.  Run-Idle    Test-Logic  falling edge: IR latch <- IDCODE, BSR latches <- 0
+Run-Test/Idle  Run-Idle    Select-DR   -
+Select-DR      Capture-DR  Select-IR   -
+Capture-DR     Shift-DR    Exit1-DR    rising edge: selected DR captures
+Shift-DR       Shift-DR    Exit1-DR    rising edge: selected DR shifts toward TDO
+Exit1-DR       Pause-DR    Update-DR   -
+Pause-DR       Pause-DR    Exit2-DR    -
+Exit2-DR       Shift-DR    Update-DR   -
+Update-DR      Run-Idle    Select-DR   falling edge: BSR update latches load (SAMPLE, EXTEST)
+Select-IR      Capture-IR  Test-Logic  -
+Capture-IR     Shift-IR    Exit1-IR    rising edge: IR shift stage <- capture pattern
+Shift-IR       Shift-IR    Exit1-IR    rising edge: IR shifts toward TDO
+Exit1-IR       Pause-IR    Update-IR   -
+Pause-IR       Pause-IR    Exit2-IR    -
+Exit2-IR       Shift-IR    Update-IR   -
+Update-IR      Run-Idle    Select-DR   falling edge: IR latch and decode load
+=============  ==========  ==========  ==============================================
+
+``tap_tlr`` is a flop loaded with "next state is Test-Logic-Reset" and set
+asynchronously by trst_n, so it equals "state is Test-Logic-Reset" at all
+times and can be synchronized into clk_sys without a decode glitch.
+``tck_activity`` is a flop that toggles on every tck rising edge (reset to 0
+by trst_n); it is the stall guard's only view of TCK.
+
+Capture, shift and update timing
+--------------------------------
+
+::
+
+   tck        __/~~\__/~~\__/~~\__/~~\__/~~\__/~~\__/~~\__
+   state      | Cap-DR| Sh-DR | Sh-DR |Exit1-DR|Upd-DR | RTI
+   rising        ^capture ^shift  ^shift(last)
+   tdo              X  b0  X  b1   X  b2  X
+   (falling)        ^tdo <- b0 ^tdo <- b1 ^tdo <- b2
+   tdo_oe     ______/~~~~~~~~~~~~~~~~~~~~~\______________
+   update latch                                   ^ falling edge in Update-DR
+
+* Rising edge: the controller moves, shift stages capture (in Capture-xR) or
+  shift (in Shift-xR); TMS and TDI are sampled.
+* Falling edge: TDO and tdo_oe are retimed (TDO takes the low bit of the
+  stage being shifted; tdo_oe = state is Shift-IR or Shift-DR); the IR latch
+  and decode load in Update-IR and Test-Logic-Reset; BSR update latches load
+  in Update-DR and clear in Test-Logic-Reset.
+
+Instructions
+============
+
+============== ================ ==================== ===========================
+instruction    opcode (default) data register        pins
+============== ================ ==================== ===========================
+BYPASS         11111            BYPASS (1 bit)       core
+IDCODE         00001            IDCODE (32 bits)     core
+SAMPLE/PRELOAD 00010            BSR                  core, always
+EXTEST         00110            BSR                  update latches (test-owned)
+any other      -                BYPASS               core
+============== ================ ==================== ===========================
+
+The IR latch holds the whole opcode (``ir_value``); the decode is held in
+one-hot flops (``instr_bypass``, ``instr_idcode``, ``instr_sample``,
+``instr_extest``) loaded on the same falling edge, so that the pad mux and
+the crossings see flop outputs, never a decode of changing bits. After trst_n
+or in Test-Logic-Reset, IDCODE is selected.
+
+Capture-IR loads:
+
+============ ====================================================
+IR bit       value
+============ ====================================================
+0            1
+1            0
+2            guard_tripped, synchronized to tck (sync_bit, 2 flops)
+3 .. IR-1    0
+============ ====================================================
+
+BYPASS captures 0; IDCODE captures the IDCODE parameter. Both shift LSB
+first.
+
+Boundary-scan register
+======================
+
+Per bidirectional pin *p*: an output cell (BC_1) at 3p, its control cell
+(BC_1) at 3p+1 and an input cell (BC_4, observe only) at 3p+2. Per input pin
+*j*: an input cell (BC_4) at 3·N_BIDIR + j. Cell 0 is nearest TDO; TDI enters
+at the highest cell. The order input, control, output toward TDO follows the
+device of the PIC32MX fault-tracing paper (section "Fehlermodell").
+
+* Capture (SAMPLE or EXTEST, Capture-DR rising edge): output cells capture
+  core_o, control cells core_oe, input cells pad_i.
+* Shift (SAMPLE or EXTEST, Shift-DR rising edge): cell k takes cell k+1,
+  the top cell takes tdi, cell 0 drives TDO.
+* Update (SAMPLE or EXTEST, Update-DR falling edge): the output and control
+  cells' update latches (``upd_o``, ``upd_oe``) load from their shift stages.
+  They clear to 0 (control cells disabled) on trst_n and on the falling edge
+  in Test-Logic-Reset. Input cells have no update latch.
+* Under any other instruction the BSR holds.
+
+Boundary register for the default parameters (``doc/vox_scan.bsd`` states
+the same in BSDL; the safe column gives the reset safe set, which config
+words can change at run time):
+
+====  =====  =======  =========  =====  ======  =======  =====
+num   cell   port     function   safe   ccell   disval   rslt
+====  =====  =======  =========  =====  ======  =======  =====
+0     BC_1   IO(0)    output3    0      1       0        Z
+1     BC_1   *        control    0
+2     BC_4   IO(0)    input      X
+3     BC_1   IO(1)    output3    0      4       0        Z
+4     BC_1   *        control    0
+5     BC_4   IO(1)    input      X
+6     BC_1   IO(2)    output3    0      7       0        Z
+7     BC_1   *        control    0
+8     BC_4   IO(2)    input      X
+9     BC_1   IO(3)    output3    0      10      0        Z
+10    BC_1   *        control    0
+11    BC_4   IO(3)    input      X
+12    BC_1   IO(4)    output3    0      13      0        Z
+13    BC_1   *        control    0
+14    BC_4   IO(4)    input      X
+15    BC_1   IO(5)    output3    0      16      0        Z
+16    BC_1   *        control    0
+17    BC_4   IO(5)    input      X
+18    BC_1   IO(6)    output3    0      19      0        Z
+19    BC_1   *        control    0
+20    BC_4   IO(6)    input      X
+21    BC_1   IO(7)    output3    0      22      0        Z
+22    BC_1   *        control    0
+23    BC_4   IO(7)    input      X
+24    BC_1   IO(8)    output3    0      25      0        Z
+25    BC_1   *        control    0
+26    BC_4   IO(8)    input      X
+27    BC_1   IO(9)    output3    0      28      0        Z
+28    BC_1   *        control    0
+29    BC_4   IO(9)    input      X
+30    BC_1   IO(10)   output3    0      31      0        Z
+31    BC_1   *        control    0
+32    BC_4   IO(10)   input      X
+33    BC_1   IO(11)   output3    0      34      0        Z
+34    BC_1   *        control    0
+35    BC_4   IO(11)   input      X
+36    BC_1   IO(12)   output3    0      37      0        Z
+37    BC_1   *        control    0
+38    BC_4   IO(12)   input      X
+39    BC_1   IO(13)   output3    0      40      0        Z
+40    BC_1   *        control    0
+41    BC_4   IO(13)   input      X
+42    BC_1   IO(14)   output3    0      43      0        Z
+43    BC_1   *        control    0
+44    BC_4   IO(14)   input      X
+45    BC_1   IO(15)   output3    0      46      0        Z
+46    BC_1   *        control    0
+47    BC_4   IO(15)   input      X
+48    BC_4   IN(0)    input      X
+49    BC_4   IN(1)    input      X
+50    BC_4   IN(2)    input      X
+51    BC_4   IN(3)    input      X
+====  =====  =======  =========  =====  ======  =======  =====
+
+Pad multiplexer
+===============
+
+Per bidirectional pin *p*; *test-owned* means ``instr_extest = 1`` and
+``tap_tlr = 0``. The ``tap_tlr`` term hands the pins back to the core on the
+rising edge that enters Test-Logic-Reset, half a TCK cycle before the IR latch
+clears; the two flops change on opposite tck edges, so the AND cannot glitch.
+
+==========  ===========  ============  ============  ==============
+override    test-owned   pad_o[p]      pad_oe[p]     tdo_oe
+==========  ===========  ============  ============  ==============
+0           0            core_o[p]     core_oe[p]    as the TAP drives it
+0           1            upd_o[p]      upd_oe[p]     as the TAP drives it
+1           any          safe_o[p]     safe_oe[p]    0
+==========  ===========  ============  ============  ==============
+
+``core_i = pad_i`` always. SAMPLE/PRELOAD is never test-owned: under it the
+pads equal the core on every cycle, whatever TCK does. The mux has no state.
+
+Stall guard
+===========
+
+The guard lives in clk_sys. It sees TCK only through three flops of the TCK
+domain, each brought in by a ``sync_bit`` (2 flops, not reset, sampling
+continuously):
+
+* ``tck_activity`` (toggle): a change of the synchronized value is one
+  *activity pulse*, detected against one more flop.
+* ``instr_extest`` and ``tap_tlr``: levels; owned = extest and not TLR.
+
+A 20-bit counter counts clk_sys cycles since the last activity pulse. A pulse
+loads it with ``STALL_RELOAD_VALUE`` = 3; otherwise it counts up and saturates
+at 2^20 - 1. A registered flag ``expired`` is set when count >= threshold (the
+active threshold from cfg_ctrl) and no pulse is present. The counter runs in
+every state; only ARMED acts on it.
+
+::
+
+                rst_sys
+                   |
+                   v
+                +------+  owned           +-------+
+                | INIT |----------------->|TRIPPED|<-----------------+
+                +------+  TRIP(sys reset) +-------+                  |
+                   | not owned             |  tlr seen: RELEASE       | expired:
+                   v                       v                          | TRIP(stall)
+                +------+  owned        +-------+                      |
+                | IDLE |-------------->| ARMED |----------------------+
+                |      |<--------------|       |
+                +------+  not owned    +-------+
+
+* INIT is the state under rst_sys and for the one cycle after it. While
+  rst_sys is asserted, ``guard_override`` follows the synchronized owned level; on
+  the first cycle after release the guard goes to TRIPPED (TRIP, cause
+  "system reset") if the pins are owned, else IDLE. A clk_sys reset is
+  treated as a stall because the guard cannot vouch for TCK across its own
+  reset; test-owned pins never leave the safe state through it.
+* TRIPPED drives ``guard_override = 1`` and ``guard_tripped = 1``. Only the
+  synchronized ``tap_tlr`` leaves it (RELEASE), whatever instruction is loaded
+  meanwhile and whether or not TCK resumes. trst_n sets ``tap_tlr``
+  asynchronously, so the release does not wait for TCK.
+* ``cfg_lock = owned or state != IDLE`` tells cfg_ctrl that a COMMIT must be
+  refused.
+
+``guard_override`` and ``guard_tripped`` are flops loaded from the next state, so
+the pads move on the clk_sys edge that enters TRIPPED.
+
+Latency budget
+--------------
+
+Let *t0* be the last tck rising edge (the only edge that toggles
+``tck_activity``) and *e1* the first clk_sys rising edge after it
+(0 < e1 - t0 <= 1 cycle). *S* is the edge at which the synchronizer output
+changes: e1 + 1 if the first synchronizer flop took the new value at e1, or
+e1 + 2 if it took it one edge later (setup missed or metastability resolved
+the old way). T is the active threshold in cycles.
+
+=================  ==========================================================
+clk_sys edge       what happens
+=================  ==========================================================
+e1                 synchronizer flop 1 samples the toggle (maybe too early)
+S = e1+1 or e1+2   synchronizer output changes: activity pulse during [S, S+1)
+S + 1              counter <- 3
+S + 1 + k          counter = 3 + k
+S + T - 2          counter = T: compare true during [S+T-2, S+T-1)
+S + T - 1          ``expired`` <- 1
+S + T              ARMED -> TRIPPED, ``guard_override`` <- 1: pads take the safe set,
+                   tdo_oe drops (combinational after the flop)
+=================  ==========================================================
+
+* **Trip bound.** The override lands at S + T <= e1 + T + 2 <= t0 + T + 3
+  cycles, one cycle inside the required T + 4, plus the flop's clock-to-out
+  and the mux. If TCK stops low, its last edge is a falling edge that comes
+  later than t0, so the bound from the last edge of either kind holds too.
+* **No-trip bound.** A later rising edge t0' = t0 + P cycles gives a pulse at
+  S' <= e1' + 2 with e1' - e1 <= ceil(P). ``expired`` is blocked by the pulse
+  at S' + 1 and the counter restarts, so no trip occurs if S' + 1 <= S + T - 1,
+  i.e. S' - S <= T - 2. The worst case, S fast and S' slow, gives
+  S' - S <= ceil(P) + 1; for P <= T - 4 that is T - 3, one cycle of margin.
+* Reload value 3 is what places both bounds one cycle inside the window; the
+  window itself is not widened.
+
+Aliasing. With f_tck <= f_clk_sys / 4 every toggle level lasts at least 4
+clk_sys cycles, more than the 2-flop synchronizer needs, so no toggle is
+missed. Faster TCK can make two toggles cancel inside the synchronizer: the
+guard then sees fewer pulses than TCK edges, which can only let the counter
+run longer and trip earlier (the safe direction); it can never make a stopped
+TCK look active, because a stopped TCK produces no toggle at all.
+
+Trip and release records
+------------------------
+
+The guard holds one pending record of each type (TRIP, RELEASE) and an order
+bit telling which of the two is older; the older one is offered to evt_arb
+first. A new record whose slot is still full is dropped and a sticky ``lost``
+flag is set; the next record that enters a slot carries ``lost = 1`` and
+clears it. rst_sys clears both slots and the flag.
+
+Configuration (s_cfg)
+=====================
+
+Word: ``s_cfg_data[31:24]`` index, ``[23:0]`` value. Index bit 7 set means READ
+of field ``index[6:0]`` from the active set.
+
+=================  ================================  ==============  ==================
+index              field                             value bits      rule
+=================  ================================  ==============  ==================
+0x00 + b           safe_o, pins 16b .. 16b+15        [15:0]          b < ceil(N_BIDIR/16)
+0x10 + b           safe_oe, pins 16b .. 16b+15       [15:0]          b < ceil(N_BIDIR/16)
+0x20               stall threshold                   [19:0]          >= 64
+0x40               COMMIT                            0               -
+0x41               DISCARD: shadow <- active         0               -
+0x80 + field       READ of a field above             0               field valid
+=================  ================================  ==============  ==================
+
+Bits of a bank word that name pins at or beyond N_BIDIR are outside the
+field: they must be 0. All other indices are unknown.
+
+Checks, in this order; the first that fails gives the word's error code:
+
+====  ==============  =================================================================
+code  name            cause
+====  ==============  =================================================================
+1     bad index       unknown index, bank beyond N_BIDIR, READ of an unknown field
+2     bad value       nonzero bits outside the field (COMMIT, DISCARD, READ: any bit)
+3     threshold low   threshold value below 64
+4     locked          COMMIT while ``cfg_lock`` (EXTEST owns the pins or guard not IDLE)
+5     poisoned        COMMIT after a rejected word
+====  ==============  =================================================================
+
+* Writes go to the shadow set and produce no record.
+* A word rejected with codes 1 to 3 leaves the shadow as it was and poisons
+  it. A COMMIT while poisoned is refused with code 5 (this takes precedence
+  over locked): the shadow reloads from the active set and the poison clears.
+  DISCARD also reloads the shadow and clears the poison.
+* A COMMIT that is not poisoned and not locked copies the whole shadow into
+  the active set in one clk_sys cycle and sends COMMIT with the new commit
+  count (20 bits, wraps). A locked COMMIT sends CFG_ERROR 4 and keeps the
+  shadow for a retry; it does not poison.
+* READ sends READBACK with tag = field and value = the active value (bank
+  bits beyond N_BIDIR read 0).
+* The active set changes in no other cycle, and never in part.
+* rst_sys loads the active and shadow sets from STALL_CYCLES, RESET_SAFE_O
+  and RESET_SAFE_OE and clears the poison and the commit count.
+
+Pipeline and ready
+------------------
+
+A word is taken into an input register on its handshake (edge *h*); at edge
+h + 1 it is applied: the shadow or active set changes and its record, if any,
+enters the record register. ``cfg_lock`` is sampled in the cycle before
+h + 1, so a COMMIT is effective at h + 1, one cycle after its handshake (the
+target is 4).
+
+``s_cfg_ready = not record_valid and not (input_valid and the input word
+makes a record)``, from flops only. A word is therefore taken only when its
+record, if any, has a free register one edge later; writes flow at one word a
+cycle, and a word that makes a record holds ready low until evt_arb takes
+its record. No config record is ever dropped.
+
+A COMMIT arriving in the cycle that an EXTEST update crosses into clk_sys is
+decided by ``cfg_lock`` in its one deciding cycle: it lands whole before the
+guard arms, or it is refused whole. The guard never uses a part-updated set.
+
+Events (m_evt)
+==============
+
+Record: ``m_evt_data[31:28]`` type, ``[27]`` lost, ``[26:20]`` tag,
+``[19:0]`` value.
+
+====  ==========  =========  ============  =================================================
+type  name        source     tag           value
+====  ==========  =========  ============  =================================================
+1     UPDATE_IR   TCK, FIFO  0             new IR latch contents (IR_LEN bits)
+2     TAP_RESET   TCK, FIFO  0             cause: 1 = TMS sequence, 2 = trst_n
+3     TRIP        guard      0             cause: 1 = stall, 2 = system reset
+4     RELEASE     guard      0             0
+5     COMMIT      cfg        0             commit count after this commit
+6     CFG_ERROR   cfg        index[6:0]    error code
+7     READBACK    cfg        field [6:0]   active value
+====  ==========  =========  ============  =================================================
+
+* UPDATE_IR is written into the FIFO on the tck rising edge that leaves
+  Update-IR; TAP_RESET on the first tck rising edge that sees
+  Test-Logic-Reset (``tap_tlr = 1`` after ``tap_tlr = 0``). trst_n sets a flag
+  asynchronously; the next tck rising edge writes TAP_RESET with cause trst_n
+  (and no TMS record for the same entry). The TLR *record* waits for TCK; the
+  guard's release does not.
+* While the FIFO's write side is in reset (see `Resets`_), records are not
+  written and no lost flag is set: rst_sys clears the whole event path.
+* **Lost rule.** lost = 1 on a record means that one or more records of the
+  same source were dropped since that source's previous record. The sources
+  are: TCK records (a full FIFO drops; evt_src marks its next written record),
+  guard records (a full slot drops; see above). Config records are never
+  dropped and carry lost = 0. Nothing is dropped without a later record of the
+  same source saying so.
+* evt_arb: fixed priority guard > FIFO > config into a registered
+  ``m_evt_valid``/``m_evt_data`` that holds while ``m_evt_ready`` is low; one
+  record a cycle when the sink is always ready.
+
+Event FIFO
+----------
+
+4 entries of 32 bits in ``vox_scan_regfile``; 3-bit binary and Gray pointers
+on each side; each Gray bit crosses through its own ``sync_bit``. Full (TCK
+side): write Gray = read Gray synchronized with the two top bits inverted.
+Empty (clk_sys side): read Gray = write Gray synchronized. Storage is read
+combinationally on the clk_sys side only at an address whose write the
+synchronized pointer already covers, so the entry is stable when read.
+
+Clock-domain crossings
+======================
+
+=====================  =================  ==========================================
+signal                 from -> to         how
+=====================  =================  ==========================================
+tck_activity           TCK -> clk_sys     sync_bit, change detect in the guard
+instr_extest           TCK -> clk_sys     sync_bit level; dwell >= 4 clk_sys cycles
+tap_tlr                TCK -> clk_sys     sync_bit level; dwell >= 4 clk_sys cycles
+FIFO write pointer     TCK -> clk_sys     Gray, sync_bit per bit
+FIFO read pointer      clk_sys -> TCK     Gray, sync_bit per bit
+FIFO storage           TCK -> clk_sys     read only after the pointer crossed
+guard_tripped          clk_sys -> TCK     sync_bit on tck, captured in Capture-IR
+override, safe set     clk_sys -> pins    combinational to pad_o/pad_oe/tdo_oe only;
+                                          never sampled by a TCK flop
+rst_sys                clk_sys -> TCK     registered, then reset_sync on tck
+=====================  =================  ==========================================
+
+No other signal crosses. The bound checkers assert that each Gray pointer
+changes at most one bit a clock.
+
+Resets
+======
+
+=====================  ==========================  =====================================
+reset                  domain, kind                resets
+=====================  ==========================  =====================================
+trst_n low             TCK, asynchronous           TAP state (to TLR), tap_tlr (1),
+                                                   tck_activity (0), IR latch (IDCODE),
+                                                   BSR update latches (0), tdo/tdo_oe (0),
+                                                   evt_src trst flag (set)
+Test-Logic-Reset       TCK, synchronous            IR latch (IDCODE, falling edge), BSR
+                                                   update latches (0, falling edge), pins
+                                                   to core (at once through tap_tlr)
+rst_sys high           clk_sys, synchronous        guard (INIT), counter, record slots,
+                                                   cfg sets (parameters), evt_arb output,
+                                                   FIFO read side
+rst_sys (registered)   TCK, async assert, release  FIFO write side and evt_src lost flag
+                       on tck via reset_sync
+=====================  ==========================  =====================================
+
+trst_n never resets the event FIFO; rst_sys never resets the TAP, the IR or
+the BSR: resetting one side of a Gray FIFO alone would break its pointer
+relation. Synchronizer flops are not reset.
+
+Integration requirements
+========================
+
+* Assert trst_n and rst_sys at power-up (IEEE 1149.1 requires a power-up
+  TAP reset). Hold rst_sys for at least 4 clk_sys cycles (a bound assertion
+  checks it) so that the level synchronizers settle before the guard decides.
+  Hold trst_n low for at least 4 clk_sys cycles.
+* f_tck <= f_clk_sys / 4 (400 MHz / 50 MHz gives 8). Outside this ratio the
+  activity toggle can alias; see `Latency budget`_ for why that only trips.
+* clk_sys must run whenever the pins may be test-owned: the guard is the
+  only protection and it counts clk_sys cycles.
+
+Unit interfaces
+===============
+
+One module per file in ``rtl/``, prefix ``vox_scan_``. Shared constants are in
+``rtl/vox_scan_defs.vh``. The top level ``rtl/vox_scan.v`` fixes every
+connection.
+
+==============  ========  =====================================================================
+unit            domain    ports (beyond clocks and resets)
+==============  ========  =====================================================================
+tap_ctrl        TCK       in tms; out state[3:0], tlr, capture_dr, shift_dr, update_dr,
+                          capture_ir, shift_ir, update_ir (decodes of the state flop),
+                          tck_activity
+ir              TCK       in tdi, tlr, capture_ir, shift_ir, update_ir, guard_tripped
+                          (clk_sys level); out ir_so, ir_value[IR_LEN], instr_bypass,
+                          instr_idcode, instr_sample, instr_extest (one-hot flops)
+dr_regs         TCK       in tdi, capture_dr, shift_dr, instr_bypass, instr_idcode;
+                          out bypass_so, idcode_so
+bsr             TCK       in tdi, tlr, capture_dr, shift_dr, update_dr, instr_sample,
+                          instr_extest, core_o, core_oe, pad_i; out bsr_so, upd_o, upd_oe
+tdo             TCK       in shift_ir, shift_dr, instr_idcode/sample/extest, ir_so,
+                          bypass_so, idcode_so, bsr_so, guard_override; out tdo, tdo_oe
+pad_mux         comb.     in instr_extest, tap_tlr, guard_override, core_o, core_oe, upd_o,
+                          upd_oe, safe_o, safe_oe, pad_i; out pad_o, pad_oe, core_i
+stall_guard     clk_sys   in tck_activity, instr_extest, tap_tlr, stall_threshold[20];
+                          out guard_override, guard_tripped, cfg_lock; m_rec valid/ready/data
+cfg_ctrl        clk_sys   s_cfg valid/ready/data; in cfg_lock; out safe_o, safe_oe,
+                          stall_threshold[20]; m_rec valid/ready/data
+evt_src         TCK       in trst_n, wr_rst, tap_state, tap_tlr, ir_value, wr_full;
+                          out m_wr_valid, m_wr_data[32] (write strobe on tck)
+evt_fifo        both      in rst_sys; out wr_rst (TCK); s_wr_valid/s_wr_data (TCK, no
+                          ready: TCK cannot wait), wr_full; m_rd valid/ready/data (clk_sys)
+evt_arb         clk_sys   s_guard, s_fifo, s_cfg_rec valid/ready/data; m_evt valid/ready/data
+sync_bit        any       clk, d; q (STAGES flops, not reset)
+reset_sync      any       clk, rst_in; rst_out (asserted at once, released after STAGES edges)
+regfile         write     wclk, we, waddr, wdata; raddr, rdata (combinational read)
+==============  ========  =====================================================================
+
+Inside a domain, every valid/ready pair follows the usual rules: valid held
+until ready, data stable while valid and not ready.
+
+Checkers
+========
+
+Each unit has a bound SystemVerilog checker in ``rtl/checkers/``, compiled
+into every simulation with ``--assert`` and never synthesized:
+
+* valid/ready rules on s_cfg, m_evt and the internal record streams;
+* Gray pointers change at most one bit a clock; no FIFO write when full, no
+  read when empty;
+* the active config set changes only in a commit cycle, whole;
+* override only in TRIPPED (or following the owned level in INIT);
+* pad == core when not test-owned and no override;
+* tdo_oe only in Shift-IR or Shift-DR;
+* one-hot instruction decode; rst_sys held >= 4 cycles.

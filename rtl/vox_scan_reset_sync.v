@@ -1,0 +1,24 @@
+// Reset synchronizer: rst_out asserts as soon as rst_in does and releases
+// after STAGES rising edges of clk, so the release is synchronous to clk.
+
+module vox_scan_reset_sync #(
+    parameter integer STAGES = 2
+) (
+    input  wire clk,
+    input  wire rst_in,
+    output wire rst_out
+);
+
+  reg [STAGES-1:0] rst_chain_reg;
+
+  always @(posedge clk or posedge rst_in) begin
+    if (rst_in) begin
+      rst_chain_reg <= {STAGES{1'b1}};
+    end else begin
+      rst_chain_reg <= {rst_chain_reg[STAGES-2:0], 1'b0};
+    end
+  end
+
+  assign rst_out = rst_chain_reg[STAGES-1];
+
+endmodule

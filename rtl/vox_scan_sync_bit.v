@@ -1,0 +1,22 @@
+// Single-bit level synchronizer: STAGES flops in the destination clock.
+// The only place a clock-domain crossing flop chain may live. Not reset, so
+// it samples continuously through the destination domain's reset.
+
+module vox_scan_sync_bit #(
+    parameter integer STAGES = 2
+) (
+    input  wire clk,
+    input  wire d,
+    output wire q
+);
+
+  // Tools that recognise synchronizers key on this name.
+  reg [STAGES-1:0] sync_chain_reg;
+
+  always @(posedge clk) begin
+    sync_chain_reg <= {sync_chain_reg[STAGES-2:0], d};
+  end
+
+  assign q = sync_chain_reg[STAGES-1];
+
+endmodule

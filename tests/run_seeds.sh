@@ -1,0 +1,26 @@
+#!/usr/bin/env bash
+# Runs one simulation binary once per seed; passes only if every run exits 0
+# within its time limit and prints a line starting with PASS.
+# usage: run_seeds.sh BINARY LOGDIR TIMEOUT_S SEED... [-- EXTRA_ARGS...]
+set -u
+bin=$1 logdir=$2 limit=$3
+shift 3
+seeds=()
+while [ $# -gt 0 ] && [ "$1" != "--" ]; do seeds+=("$1"); shift; done
+[ "${1:-}" = "--" ] && shift
+mkdir -p "$logdir"
+[ ${#seeds[@]} -gt 0 ] || { echo "FAIL $bin: no seeds"; exit 1; }
+status=0
+for seed in "${seeds[@]}"; do
+  log=$logdir/seed_$seed.log
+  timeout "$limit" "$bin" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" "$@" >"$log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q '^PASS' "$log"; then
+    echo "PASS $(basename "$bin") seed=$seed"
+  else
+    echo "FAIL $(basename "$bin") seed=$seed rc=$rc (log: $log)"
+    tail -n 20 "$log"
+    status=1
+  fi
+done
+exit $status
