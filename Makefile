@@ -36,7 +36,8 @@ $(foreach u,$(UNITS),$(eval $(call UNIT_RULES,$(u))))
 unit: $(addprefix unit-,$(UNITS))
 
 # ---------------------------------------------------------------- top level
-include $(wildcard tests/top/top.mk)
+TOP_TESTS :=
+include $(sort $(wildcard tests/top/*.mk))
 
 test: unit $(TOP_TESTS)
 
