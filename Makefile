@@ -35,6 +35,32 @@ $(foreach u,$(UNITS),$(eval $(call UNIT_RULES,$(u))))
 
 unit: $(addprefix unit-,$(UNITS))
 
+# ---------------------------------------------------------------- lint
+# Verilator -Wall and slang on the RTL as Verilog-2005; the bound checkers
+# are SystemVerilog and are linted with the design they bind to. Every .v and
+# .sv file must be in Verible's format.
+HDL_FILES := $(sort $(wildcard rtl/*.v rtl/checkers/*.sv tests/unit/*/*.sv))
+
+lint:
+	verilator --lint-only -Wall --default-language 1364-2005 -Irtl \
+		$(RTL_FILES) --top-module vox_scan
+	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL --assert --timing -Irtl \
+		$(RTL_FILES) $(CHK_FILES) --top-module vox_scan
+	slang --std 1364-2005 -Irtl --top vox_scan -Werror $(RTL_FILES)
+	slang -Irtl --top vox_scan -Werror $(RTL_FILES) $(CHK_FILES)
+	@bad=0; for f in $(HDL_FILES); do \
+		verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "not in Verible format: $$f"; bad=1; }; \
+	done; exit $$bad
+	@echo "PASS lint"
+
+# ---------------------------------------------------------------- elab
+# Yosys reads the whole design and must find no latch, no combinational loop
+# and no undriven or multiply driven net.
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s flow/elab.ys
+	@echo "PASS elab"
+
 # ---------------------------------------------------------------- top level
 TOP_TESTS :=
 include $(sort $(wildcard tests/top/*.mk))
