@@ -44,7 +44,12 @@ HDL_FILES := $(sort $(wildcard rtl/*.v rtl/checkers/*.sv tests/unit/*/*.sv))
 lint:
 	verilator --lint-only -Wall --default-language 1364-2005 -Irtl \
 		$(RTL_FILES) --top-module vox_scan
-	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL --assert --timing -Irtl \
+	@# Checker waivers: checkers observe only part of what they bind to
+	@# (UNUSEDSIGNAL); their bookkeeping flops start from a declared value,
+	@# legal in a checker that is never synthesized (PROCASSINIT); they sample
+	@# trst_n on a clock to time its effect (SYNCASYNCNET).
+	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-PROCASSINIT -Wno-SYNCASYNCNET \
+		--assert --timing -Irtl \
 		$(RTL_FILES) $(CHK_FILES) --top-module vox_scan
 	slang --std 1364-2005 -Irtl --top vox_scan -Werror $(RTL_FILES)
 	slang -Irtl --top vox_scan -Werror $(RTL_FILES) $(CHK_FILES)
@@ -69,3 +74,8 @@ test: unit $(TOP_TESTS)
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------- synthesis (outside CI)
+.PHONY: synth-timing
+synth-timing:
+	flow/synth_timing.sh

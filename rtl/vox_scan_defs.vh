@@ -2,6 +2,9 @@
 // and config word formats. Included inside module bodies, so every name is a
 // localparam scoped to the including module.
 
+// Each includer uses only some of these names.
+/* verilator lint_off UNUSEDPARAM */
+
 // TAP controller state codes (the 4-bit encoding of IEEE 1149.1 Table 6-3).
 localparam [3:0] TAP_EXIT2_DR = 4'h0;
 localparam [3:0] TAP_EXIT1_DR = 4'h1;
@@ -81,3 +84,4 @@ localparam [19:0] CFG_ERR_BAD_VALUE = 20'd2;
 localparam [19:0] CFG_ERR_THRESHOLD_LOW = 20'd3;
 localparam [19:0] CFG_ERR_LOCKED = 20'd4;
 localparam [19:0] CFG_ERR_POISONED = 20'd5;
+/* verilator lint_on UNUSEDPARAM */

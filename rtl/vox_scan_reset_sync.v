@@ -9,7 +9,11 @@ module vox_scan_reset_sync #(
     output wire rst_out
 );
 
+  // The last stage drives asynchronous resets downstream and is also the
+  // chain's data: that is what a reset synchronizer is.
+  /* verilator lint_off SYNCASYNCNET */
   reg [STAGES-1:0] rst_chain_reg;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or posedge rst_in) begin
     if (rst_in) begin
