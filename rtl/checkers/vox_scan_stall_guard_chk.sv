@@ -1,0 +1,225 @@
+// Bound checker for vox_scan_stall_guard: override and status against the FSM,
+// release only through Test-Logic-Reset, stall counter and trip decision,
+// record stream rules and the rst_sys minimum hold.
+
+module vox_scan_stall_guard_chk (
+    input logic        clk_sys,
+    input logic        rst_sys,
+    input logic [19:0] stall_threshold,
+    input logic        guard_override,
+    input logic        guard_tripped,
+    input logic        cfg_lock,
+    input logic        m_rec_valid,
+    input logic        m_rec_ready,
+    input logic [31:0] m_rec_data,
+    input logic        owned,
+    input logic        tlr_sync,
+    input logic        activity_pulse,
+    input logic [19:0] stall_count_reg,
+    input logic        expired_reg,
+    input logic [ 1:0] state_reg,
+    input logic [ 1:0] state_next,
+    input logic        trip_event,
+    input logic        release_event,
+    input logic        trip_valid_reg,
+    input logic        release_valid_reg,
+    input logic        lost_pending_reg
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vox_scan_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int RST_MIN_CYCLES = 4;
+  localparam logic [19:0] STALL_COUNT_MAX = '1;
+
+  // clk_sys edges seen since time 0, saturating: properties that look back
+  // wait until that history exists, so the random initial state of the
+  // sampled-value history cannot fire them.
+  // Checker-only state: set once at time 0, never synthesized.
+  int unsigned edge_count;
+
+  initial edge_count = 0;
+
+  always @(posedge clk_sys) begin
+    if (edge_count < RST_MIN_CYCLES + 1) edge_count <= edge_count + 1;
+  end
+
+  wire history_ok = (edge_count >= RST_MIN_CYCLES);
+  wire rec_handshake = m_rec_valid && m_rec_ready;
+
+  // ------------------------------------------------------------ reset hold
+  a_rst_sys_min_hold :
+  assert property (@(posedge clk_sys) history_ok && $fell(
+      rst_sys
+  ) |-> $past(
+      rst_sys, 2
+  ) && $past(
+      rst_sys, 3
+  ) && $past(
+      rst_sys, 4
+  ))
+  else $error("stall_guard: rst_sys released after fewer than %0d cycles", RST_MIN_CYCLES);
+
+  // ------------------------------------------------------------ override and status
+  a_override_only_tripped_or_init :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   guard_override |-> (state_reg == GUARD_TRIPPED || state_reg == GUARD_INIT))
+  else $error("stall_guard: guard_override set in state %0d", state_reg);
+
+  a_override_matches_state :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   state_reg != GUARD_INIT |-> guard_override == (state_reg == GUARD_TRIPPED))
+  else $error("stall_guard: guard_override=%0b in state %0d", guard_override, state_reg);
+
+  a_override_follows_owned_in_reset :
+  assert property (@(posedge clk_sys) history_ok && $past(
+      rst_sys
+  ) |-> guard_override == $past(
+      owned
+  ))
+  else
+    $error(
+        "stall_guard: under rst_sys guard_override=%0b, owned was %0b", guard_override, $past(owned)
+    );
+
+  a_tripped_matches_state :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   guard_tripped == (state_reg == GUARD_TRIPPED))
+  else $error("stall_guard: guard_tripped=%0b in state %0d", guard_tripped, state_reg);
+
+  a_tripped_low_in_reset :
+  assert property (@(posedge clk_sys) history_ok && $past(rst_sys) |-> !guard_tripped)
+  else $error("stall_guard: guard_tripped set under rst_sys");
+
+  a_override_locks_cfg :
+  assert property (@(posedge clk_sys) history_ok && guard_override |-> cfg_lock)
+  else $error("stall_guard: guard_override set but cfg_lock clear");
+
+  a_init_after_reset :
+  assert property (@(posedge clk_sys) history_ok && $past(rst_sys) |-> state_reg == GUARD_INIT)
+  else $error("stall_guard: state %0d under rst_sys", state_reg);
+
+  // ------------------------------------------------------------ release
+  // One-expression form for the formal flow, and the sampled-value form.
+  a_tripped_held_without_tlr :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   (state_reg == GUARD_TRIPPED && !tlr_sync) |-> state_next == GUARD_TRIPPED)
+  else $error("stall_guard: TRIPPED left without tap_tlr");
+
+  a_tripped_held_without_tlr_seq :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   (state_reg == GUARD_TRIPPED && !tlr_sync) |=> state_reg == GUARD_TRIPPED)
+  else $error("stall_guard: TRIPPED left without tap_tlr (next state %0d)", state_reg);
+
+  a_tripped_exits_to_idle :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   (state_reg == GUARD_TRIPPED && tlr_sync) |-> state_next == GUARD_IDLE)
+  else $error("stall_guard: TRIPPED with tap_tlr goes to %0d, not IDLE", state_next);
+
+  // ------------------------------------------------------------ trip decision
+  a_trip_on_expiry :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   (state_reg == GUARD_ARMED && owned && expired_reg) |->
+                   state_next == GUARD_TRIPPED)
+  else $error("stall_guard: ARMED, owned and expired but next state %0d", state_next);
+
+  a_no_trip_without_expiry :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   (state_reg == GUARD_ARMED && !expired_reg) |-> state_next != GUARD_TRIPPED)
+  else $error("stall_guard: ARMED trips without the expired flag");
+
+  a_idle_never_trips :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   state_reg == GUARD_IDLE |-> state_next != GUARD_TRIPPED)
+  else $error("stall_guard: IDLE goes straight to TRIPPED");
+
+  a_pulse_reloads_counter :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   activity_pulse |=> stall_count_reg == STALL_RELOAD_VALUE && !expired_reg)
+  else
+    $error("stall_guard: activity pulse left count=%0d expired=%0b", stall_count_reg, expired_reg);
+
+  a_counter_counts :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   !activity_pulse && stall_count_reg != STALL_COUNT_MAX |=>
+                   stall_count_reg == $past(
+      stall_count_reg
+  ) + 20'd1)
+  else
+    $error(
+        "stall_guard: counter went from %0d to %0d without a pulse",
+        $past(
+            stall_count_reg
+        ),
+        stall_count_reg
+    );
+
+  a_counter_saturates :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   !activity_pulse && stall_count_reg == STALL_COUNT_MAX |=>
+                   stall_count_reg == STALL_COUNT_MAX)
+  else $error("stall_guard: saturated counter wrapped to %0d", stall_count_reg);
+
+  a_expired_matches_compare :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   !activity_pulse |=> expired_reg == ($past(
+      stall_count_reg
+  ) >= $past(
+      stall_threshold
+  )))
+  else
+    $error(
+        "stall_guard: expired=%0b for count %0d, threshold %0d",
+        expired_reg,
+        $past(
+            stall_count_reg
+        ),
+        $past(
+            stall_threshold
+        )
+    );
+
+  // ------------------------------------------------------------ records
+  a_rec_valid_held :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   m_rec_valid && !m_rec_ready |=> m_rec_valid)
+  else $error("stall_guard: m_rec_valid dropped without m_rec_ready");
+
+  a_rec_data_stable :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) m_rec_valid && !m_rec_ready |=> $stable(
+      m_rec_data
+  ))
+  else
+    $error(
+        "stall_guard: m_rec_data changed from %h to %h while waiting", $past(m_rec_data), m_rec_data
+    );
+
+  a_rec_type_is_guard :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   m_rec_valid |-> (m_rec_data[EVT_TYPE_MSB:EVT_TYPE_LSB] == EVT_TRIP ||
+                   m_rec_data[EVT_TYPE_MSB:EVT_TYPE_LSB] == EVT_RELEASE) &&
+                   m_rec_data[EVT_TAG_MSB:EVT_TAG_LSB] == '0)
+  else $error("stall_guard: malformed record %h", m_rec_data);
+
+  a_trip_and_release_exclusive :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) !(trip_event && release_event))
+  else $error("stall_guard: TRIP and RELEASE in the same cycle");
+
+  // With both slots full and none handed over, a new record is dropped and
+  // must leave the lost flag for the next record that enters a slot.
+  a_drop_sets_lost :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+                   (trip_event || release_event) && trip_valid_reg && release_valid_reg &&
+                   !rec_handshake |=> lost_pending_reg)
+  else $error("stall_guard: a record was dropped without setting the lost flag");
+
+  a_reset_clears_records :
+  assert property (@(posedge clk_sys) history_ok && $past(
+      rst_sys
+  ) |-> !m_rec_valid && !lost_pending_reg)
+  else $error("stall_guard: record slots or lost flag not cleared by rst_sys");
+
+endmodule
+
+bind vox_scan_stall_guard vox_scan_stall_guard_chk u_stall_guard_chk (.*);

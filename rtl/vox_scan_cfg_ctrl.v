@@ -1,0 +1,285 @@
+// Configuration controller: parses s_cfg words into a shadow set, commits the
+// shadow into the active safe set and stall threshold in one clk_sys cycle
+// when the guard allows it, and reports COMMIT, CFG_ERROR and READBACK records.
+
+module vox_scan_cfg_ctrl #(
+    parameter integer N_BIDIR = 16,
+    parameter integer STALL_CYCLES = 800000,
+    parameter [N_BIDIR-1:0] RESET_SAFE_O = {N_BIDIR{1'b0}},
+    parameter [N_BIDIR-1:0] RESET_SAFE_OE = {N_BIDIR{1'b0}}
+) (
+    input  wire               clk_sys,
+    input  wire               rst_sys,
+    input  wire               s_cfg_valid,
+    output wire               s_cfg_ready,
+    input  wire [       31:0] s_cfg_data,
+    input  wire               cfg_lock,
+    output wire [N_BIDIR-1:0] safe_o,
+    output wire [N_BIDIR-1:0] safe_oe,
+    output wire [       19:0] stall_threshold,
+    output wire               m_rec_valid,
+    input  wire               m_rec_ready,
+    output wire [       31:0] m_rec_data
+);
+
+  // The shared constants file declares every project constant as a
+  // localparam of the including module; most of them are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vox_scan_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer N_BANKS = (N_BIDIR + CFG_BANK_WIDTH - 1) / CFG_BANK_WIDTH;
+  localparam integer BANK_SEL_WIDTH = $clog2(CFG_MAX_BANKS);
+  // Pin vectors are widened to every addressable bank so that a bank select
+  // is always in range; the bits beyond N_BIDIR are constant 0.
+  localparam integer PADDED_PINS = CFG_MAX_BANKS * CFG_BANK_WIDTH;
+  localparam integer FIELD_WIDTH = EVT_TAG_MSB - EVT_TAG_LSB + 1;
+  localparam integer RECORD_VALUE_WIDTH = EVT_VALUE_MSB - EVT_VALUE_LSB + 1;
+  localparam integer WORD_VALUE_WIDTH = CFG_VALUE_MSB - CFG_VALUE_LSB + 1;
+  localparam [STALL_COUNT_WIDTH-1:0] RESET_THRESHOLD = STALL_CYCLES[STALL_COUNT_WIDTH-1:0];
+  localparam [FIELD_WIDTH-1:0] COMMIT_TAG = 0;
+
+  // The padding and the reset threshold rely on these ranges; the top level
+  // checks them too, this keeps the unit safe when instanced alone.
+  generate
+    if (N_BIDIR < 1 || N_BIDIR > PADDED_PINS) begin : g_bad_n_bidir
+      vox_scan_param_error_n_bidir_must_be_1_to_256 u_param_error ();
+    end
+    if (STALL_CYCLES < STALL_MIN_THRESHOLD || STALL_CYCLES > {STALL_COUNT_WIDTH{1'b1}})
+    begin : g_bad_stall
+      vox_scan_param_error_stall_cycles_must_be_64_to_1048575 u_param_error ();
+    end
+  endgenerate
+
+  // ------------------------------------------------------------ input register
+  reg word_valid_reg;
+  reg [31:0] word_reg;
+
+  wire [7:0] word_index = word_reg[CFG_INDEX_MSB:CFG_INDEX_LSB];
+  wire [WORD_VALUE_WIDTH-1:0] word_value = word_reg[CFG_VALUE_MSB:CFG_VALUE_LSB];
+  wire word_is_read = word_index[CFG_READ_BIT];
+  wire [FIELD_WIDTH-1:0] word_field = word_index[FIELD_WIDTH-1:0];
+  wire [BANK_SEL_WIDTH-1:0] word_bank = word_field[BANK_SEL_WIDTH-1:0];
+  // Field with the bank number cleared, as an index of the write map.
+  wire [7:0] word_field_base = {
+    1'b0, word_field[FIELD_WIDTH-1:BANK_SEL_WIDTH], {BANK_SEL_WIDTH{1'b0}}
+  };
+
+  // ------------------------------------------------------------ state
+  reg [N_BIDIR-1:0] shadow_o_reg;
+  reg [N_BIDIR-1:0] shadow_oe_reg;
+  reg [STALL_COUNT_WIDTH-1:0] shadow_threshold_reg;
+  reg [N_BIDIR-1:0] active_o_reg;
+  reg [N_BIDIR-1:0] active_oe_reg;
+  reg [STALL_COUNT_WIDTH-1:0] active_threshold_reg;
+  reg poison_reg;
+  reg [RECORD_VALUE_WIDTH-1:0] commit_count_reg;
+  reg rec_valid_reg;
+  reg [31:0] rec_data_reg;
+
+  reg [PADDED_PINS-1:0] pin_exists;
+  reg [PADDED_PINS-1:0] active_o_padded;
+  reg [PADDED_PINS-1:0] active_oe_padded;
+
+  always @* begin
+    pin_exists = {PADDED_PINS{1'b0}};
+    pin_exists[N_BIDIR-1:0] = {N_BIDIR{1'b1}};
+    active_o_padded = {PADDED_PINS{1'b0}};
+    active_o_padded[N_BIDIR-1:0] = active_o_reg;
+    active_oe_padded = {PADDED_PINS{1'b0}};
+    active_oe_padded[N_BIDIR-1:0] = active_oe_reg;
+  end
+
+  // ------------------------------------------------------------ word decode
+  wire [CFG_BANK_WIDTH-1:0] bank_pins = pin_exists[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+  wire bank_in_range = ({1'b0, word_bank} < N_BANKS[BANK_SEL_WIDTH:0]);
+  wire field_is_bank_o = (word_field_base == CFG_SAFE_O_BASE) && bank_in_range;
+  wire field_is_bank_oe = (word_field_base == CFG_SAFE_OE_BASE) && bank_in_range;
+  wire field_is_threshold = ({1'b0, word_field} == CFG_THRESHOLD);
+  wire field_is_bank = field_is_bank_o || field_is_bank_oe;
+  // COMMIT and DISCARD are commands, not fields: a READ of them is unknown.
+  wire word_is_commit = (word_index == CFG_COMMIT);
+  wire word_is_discard = (word_index == CFG_DISCARD);
+
+  wire index_ok = field_is_bank || field_is_threshold || word_is_commit || word_is_discard;
+
+  // Bits outside a field must be 0: above a bank's 16 pins, beyond N_BIDIR
+  // in the last bank, above the 20-bit threshold, and anywhere in a command
+  // or a READ.
+  wire bank_value_ok = (word_value[WORD_VALUE_WIDTH-1:CFG_BANK_WIDTH] == 0) &&
+      ((word_value[CFG_BANK_WIDTH-1:0] & ~bank_pins) == 0);
+  wire threshold_value_ok = (word_value[WORD_VALUE_WIDTH-1:STALL_COUNT_WIDTH] == 0);
+  wire value_is_zero = (word_value == 0);
+  wire value_ok = word_is_read ? value_is_zero :
+                  field_is_bank ? bank_value_ok :
+                  field_is_threshold ? threshold_value_ok : value_is_zero;
+  wire threshold_low = !word_is_read && field_is_threshold &&
+      (word_value[STALL_COUNT_WIDTH-1:0] < STALL_MIN_THRESHOLD);
+
+  // Codes 1 to 3 reject the word itself and poison the shadow.
+  wire word_rejected = !index_ok || !value_ok || threshold_low;
+  wire word_commit = !word_rejected && word_is_commit;
+  wire commit_poisoned = word_commit && poison_reg;
+  wire commit_fire = word_valid_reg && word_commit && !poison_reg && !cfg_lock;
+  wire write_o = !word_rejected && !word_is_read && field_is_bank_o;
+  wire write_oe = !word_rejected && !word_is_read && field_is_bank_oe;
+  wire write_threshold = !word_rejected && !word_is_read && field_is_threshold;
+  wire word_discard = !word_rejected && word_is_discard;
+  wire word_readback = !word_rejected && word_is_read;
+  // Accepted writes and DISCARD are the only words without a record; this
+  // does not depend on cfg_lock, so s_cfg_ready comes from flops only.
+  wire word_makes_record = !(write_o || write_oe || write_threshold || word_discard);
+
+  reg [RECORD_VALUE_WIDTH-1:0] error_code;
+
+  always @* begin
+    if (!index_ok) begin
+      error_code = CFG_ERR_BAD_INDEX;
+    end else if (!value_ok) begin
+      error_code = CFG_ERR_BAD_VALUE;
+    end else if (threshold_low) begin
+      error_code = CFG_ERR_THRESHOLD_LOW;
+    end else if (commit_poisoned) begin
+      // Poison takes precedence over the lock: a refused COMMIT never leaves
+      // a partly rejected shadow waiting for a retry.
+      error_code = CFG_ERR_POISONED;
+    end else begin
+      // The one error left: a COMMIT refused because the guard holds the lock.
+      error_code = CFG_ERR_LOCKED;
+    end
+  end
+
+  reg [RECORD_VALUE_WIDTH-1:0] read_value;
+
+  always @* begin
+    read_value = {RECORD_VALUE_WIDTH{1'b0}};
+    if (field_is_bank_o) begin
+      read_value[CFG_BANK_WIDTH-1:0] = active_o_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+    end else if (field_is_bank_oe) begin
+      read_value[CFG_BANK_WIDTH-1:0] = active_oe_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+    end else begin
+      read_value[STALL_COUNT_WIDTH-1:0] = active_threshold_reg;
+    end
+  end
+
+  wire [RECORD_VALUE_WIDTH-1:0] commit_count_next = commit_count_reg + 1'b1;
+
+  reg  [                  31:0] record_next;
+
+  always @* begin
+    if (commit_fire) begin
+      record_next = {EVT_COMMIT, 1'b0, COMMIT_TAG, commit_count_next};
+    end else if (word_readback) begin
+      record_next = {EVT_READBACK, 1'b0, word_field, read_value};
+    end else begin
+      record_next = {EVT_CFG_ERROR, 1'b0, word_field, error_code};
+    end
+  end
+
+  // ------------------------------------------------------------ next state
+  // A bank write replaces the 16 pins of the addressed bank; pin p sits in
+  // bank p / 16 at bit p % 16 of the value.
+  wire [CFG_MAX_BANKS-1:0] bank_select = {{(CFG_MAX_BANKS - 1) {1'b0}}, 1'b1} << word_bank;
+  wire [      N_BIDIR-1:0] shadow_o_written;
+  wire [      N_BIDIR-1:0] shadow_oe_written;
+
+  genvar pin;
+  generate
+    for (pin = 0; pin < N_BIDIR; pin = pin + 1) begin : g_pin
+      assign shadow_o_written[pin] = bank_select[pin/CFG_BANK_WIDTH] ?
+          word_value[pin%CFG_BANK_WIDTH] : shadow_o_reg[pin];
+      assign shadow_oe_written[pin] = bank_select[pin/CFG_BANK_WIDTH] ?
+          word_value[pin%CFG_BANK_WIDTH] : shadow_oe_reg[pin];
+    end
+  endgenerate
+
+  reg [          N_BIDIR-1:0] shadow_o_next;
+  reg [          N_BIDIR-1:0] shadow_oe_next;
+  reg [STALL_COUNT_WIDTH-1:0] shadow_threshold_next;
+  reg                         poison_next;
+
+  always @* begin
+    shadow_o_next = shadow_o_reg;
+    shadow_oe_next = shadow_oe_reg;
+    shadow_threshold_next = shadow_threshold_reg;
+    poison_next = poison_reg;
+    if (word_valid_reg) begin
+      if (word_rejected) begin
+        poison_next = 1'b1;
+      end else if (commit_poisoned || word_discard) begin
+        shadow_o_next = active_o_reg;
+        shadow_oe_next = active_oe_reg;
+        shadow_threshold_next = active_threshold_reg;
+        poison_next = 1'b0;
+      end else if (write_o) begin
+        shadow_o_next = shadow_o_written;
+      end else if (write_oe) begin
+        shadow_oe_next = shadow_oe_written;
+      end else if (write_threshold) begin
+        shadow_threshold_next = word_value[STALL_COUNT_WIDTH-1:0];
+      end
+    end
+  end
+
+  // The whole shadow moves into the active set in the one cycle that commits.
+  wire [N_BIDIR-1:0] active_o_next = commit_fire ? shadow_o_reg : active_o_reg;
+  wire [N_BIDIR-1:0] active_oe_next = commit_fire ? shadow_oe_reg : active_oe_reg;
+  wire [STALL_COUNT_WIDTH-1:0] active_threshold_next =
+      commit_fire ? shadow_threshold_reg : active_threshold_reg;
+
+  // A word is taken only when its record, if it makes one, has a free record
+  // register on the edge that applies it. accept_en_reg holds ready low under
+  // rst_sys without a combinational path from the reset net to the port.
+  reg accept_en_reg;
+
+  assign s_cfg_ready = accept_en_reg && !rec_valid_reg && !(word_valid_reg && word_makes_record);
+
+  wire cfg_handshake = s_cfg_valid && s_cfg_ready;
+
+  always @(posedge clk_sys) begin
+    if (rst_sys) begin
+      accept_en_reg        <= 1'b0;
+      word_valid_reg       <= 1'b0;
+      word_reg             <= 32'd0;
+      shadow_o_reg         <= RESET_SAFE_O;
+      shadow_oe_reg        <= RESET_SAFE_OE;
+      shadow_threshold_reg <= RESET_THRESHOLD;
+      active_o_reg         <= RESET_SAFE_O;
+      active_oe_reg        <= RESET_SAFE_OE;
+      active_threshold_reg <= RESET_THRESHOLD;
+      poison_reg           <= 1'b0;
+      commit_count_reg     <= {RECORD_VALUE_WIDTH{1'b0}};
+      rec_valid_reg        <= 1'b0;
+      rec_data_reg         <= 32'd0;
+    end else begin
+      accept_en_reg  <= 1'b1;
+      word_valid_reg <= cfg_handshake;
+      if (cfg_handshake) begin
+        word_reg <= s_cfg_data;
+      end
+      shadow_o_reg         <= shadow_o_next;
+      shadow_oe_reg        <= shadow_oe_next;
+      shadow_threshold_reg <= shadow_threshold_next;
+      active_o_reg         <= active_o_next;
+      active_oe_reg        <= active_oe_next;
+      active_threshold_reg <= active_threshold_next;
+      poison_reg           <= poison_next;
+      if (commit_fire) begin
+        commit_count_reg <= commit_count_next;
+      end
+      if (word_valid_reg && word_makes_record) begin
+        rec_valid_reg <= 1'b1;
+        rec_data_reg  <= record_next;
+      end else if (m_rec_ready) begin
+        rec_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign safe_o          = active_o_reg;
+  assign safe_oe         = active_oe_reg;
+  assign stall_threshold = active_threshold_reg;
+  assign m_rec_valid     = rec_valid_reg;
+  assign m_rec_data      = rec_data_reg;
+
+endmodule
