@@ -1,0 +1,130 @@
+// Bound checker for vox_scan_evt_src: no write while the FIFO is full or in
+// reset, at most one event a tck edge, record fields, and the lost rule (a
+// dropped record is always followed by a written record with lost = 1).
+
+module vox_scan_evt_src_chk #(
+    parameter int IR_LEN = 5
+) (
+    input logic              tck,
+    input logic              trst_n,
+    input logic              wr_rst,
+    input logic [       3:0] tap_state,
+    input logic              tap_tlr,
+    input logic [IR_LEN-1:0] ir_value,
+    input logic              m_wr_valid,
+    input logic [      31:0] m_wr_data,
+    input logic              wr_full,
+    input logic              evt_update_ir,
+    input logic              evt_tms_reset,
+    input logic              evt_trst
+);
+
+  `include "vox_scan_defs.vh"
+
+  // The design's flops start from random values; properties that depend on
+  // them wait until the design has reacted to the reset that defines them
+  // (an asserting edge, or a clock edge with the reset already asserted).
+  logic trst_seen = 1'b0;
+  logic wr_rst_seen = 1'b0;
+
+  // Reference event detection, from the ports only.
+  // trst_n low since the previous tck rising edge.
+  logic ref_trst_pending;
+  // tap_tlr at the previous tck rising edge; trst_n counts as being in reset.
+  logic ref_tlr_prev;
+  // A record was dropped since the last written one.
+  logic ref_lost;
+
+  wire ref_update_ir = (tap_state == TAP_UPDATE_IR);
+  wire ref_tms_reset = tap_tlr && !ref_tlr_prev;
+  wire ref_trst = ref_trst_pending;
+  wire ref_event = ref_update_ir || ref_tms_reset || ref_trst;
+
+  wire [3:0] rec_type = m_wr_data[EVT_TYPE_MSB:EVT_TYPE_LSB];
+  wire rec_lost = m_wr_data[EVT_LOST_BIT];
+  wire [EVT_TAG_MSB-EVT_TAG_LSB:0] rec_tag = m_wr_data[EVT_TAG_MSB:EVT_TAG_LSB];
+  wire [EVT_VALUE_MSB-EVT_VALUE_LSB:0] rec_value = m_wr_data[EVT_VALUE_MSB:EVT_VALUE_LSB];
+
+  always @(posedge tck or negedge trst_n) if (!trst_n) trst_seen <= 1'b1;
+  always @(posedge tck or posedge wr_rst) if (wr_rst) wr_rst_seen <= 1'b1;
+
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      ref_trst_pending <= 1'b1;
+      ref_tlr_prev <= 1'b1;
+    end else begin
+      ref_trst_pending <= 1'b0;
+      ref_tlr_prev <= tap_tlr;
+    end
+  end
+
+  always @(posedge tck or posedge wr_rst) begin
+    if (wr_rst) ref_lost <= 1'b0;
+    else if (m_wr_valid) ref_lost <= 1'b0;
+    else if (ref_event && wr_full) ref_lost <= 1'b1;
+  end
+
+  a_no_write_full_or_reset :
+  assert property (@(posedge tck) !(m_wr_valid && (wr_full || wr_rst)))
+  else $error("evt_src: write strobe while wr_full=%0b wr_rst=%0b", wr_full, wr_rst);
+
+  // Input contract from tap_ctrl: tap_tlr is "state is Test-Logic-Reset".
+  a_tlr_matches_state :
+  assert property (@(posedge tck) disable iff (!trst_n) tap_tlr == (tap_state == TAP_RESET))
+  else $error("evt_src: tap_tlr=%0b but tap_state=%h", tap_tlr, tap_state);
+
+  a_one_event_per_edge :
+  assert property (@(posedge tck) disable iff (!trst_n || !trst_seen) $onehot0(
+      {evt_update_ir, evt_tms_reset, evt_trst}
+  ))
+  else
+    $error(
+        "evt_src: several events at one edge: update_ir=%0b tms_reset=%0b trst=%0b",
+        evt_update_ir,
+        evt_tms_reset,
+        evt_trst
+    );
+
+  a_events_match_reference :
+  assert property (@(posedge tck) disable iff (!trst_n || !trst_seen)
+      {evt_update_ir, evt_tms_reset, evt_trst} == {ref_update_ir, ref_tms_reset, ref_trst})
+  else
+    $error(
+        "evt_src: events update_ir/tms/trst=%b%b%b, expected %b%b%b",
+        evt_update_ir,
+        evt_tms_reset,
+        evt_trst,
+        ref_update_ir,
+        ref_tms_reset,
+        ref_trst
+    );
+
+  // Every event is written unless the FIFO is full or in reset.
+  a_write_when_event :
+  assert property (@(posedge tck) disable iff (!trst_n || !trst_seen)
+      m_wr_valid == (ref_event && !wr_full && !wr_rst))
+  else
+    $error(
+        "evt_src: m_wr_valid=%0b with event=%0b wr_full=%0b wr_rst=%0b",
+        m_wr_valid,
+        ref_event,
+        wr_full,
+        wr_rst
+    );
+
+  a_record_fields :
+  assert property (@(posedge tck) disable iff (!trst_n || !trst_seen) m_wr_valid |->
+      rec_tag == '0 &&
+      (ref_trst ? (rec_type == EVT_TAP_RESET && rec_value == RESET_CAUSE_TRST) :
+       ref_tms_reset ? (rec_type == EVT_TAP_RESET && rec_value == RESET_CAUSE_TMS) :
+       (rec_type == EVT_UPDATE_IR && rec_value == 20'(ir_value))))
+  else $error("evt_src: bad record %h (tap_state=%h ir_value=%h)", m_wr_data, tap_state, ir_value);
+
+  a_lost_bit :
+  assert property (@(posedge tck) disable iff (wr_rst || !wr_rst_seen)
+      m_wr_valid |-> rec_lost == ref_lost)
+  else $error("evt_src: record %h has lost=%0b, expected %0b", m_wr_data, rec_lost, ref_lost);
+
+endmodule
+
+bind vox_scan_evt_src vox_scan_evt_src_chk #(.IR_LEN(IR_LEN)) u_evt_src_chk (.*);
