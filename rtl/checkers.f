@@ -1,7 +1,9 @@
 rtl/checkers/vox_scan_tap_ctrl_chk.sv
 rtl/checkers/vox_scan_ir_chk.sv
 rtl/checkers/vox_scan_bsr_chk.sv
+rtl/checkers/vox_scan_dr_regs_chk.sv
 rtl/checkers/vox_scan_tdo_chk.sv
+rtl/checkers/vox_scan_pad_mux_chk.sv
 rtl/checkers/vox_scan_stall_guard_chk.sv
 rtl/checkers/vox_scan_cfg_ctrl_chk.sv
 rtl/checkers/vox_scan_evt_src_chk.sv
