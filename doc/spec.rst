@@ -64,7 +64,7 @@ trst_n             in    1                   async     TAP reset, active low
 tms                in    1                   TCK       sampled on tck rising edge
 tdi                in    1                   TCK       sampled on tck rising edge
 tdo                out   1                   TCK       0 (trst_n); changes on tck falling edge
-tdo_oe             out   1                   TCK/comb  0 (trst_n); high in Shift-IR/Shift-DR only, forced 0 by the override
+tdo_oe             out   1                   TCK/comb  0 (trst_n); Shift-IR/Shift-DR retimed on the falling edge; 0 under override
 clk_sys            in    1                   clk_sys   system clock
 rst_sys            in    1                   clk_sys   synchronous, active high, held >= 4 cycles
 core_o             in    N_BIDIR             core      core output data
@@ -450,14 +450,14 @@ code  name            cause
 1     bad index       unknown index, bank beyond N_BIDIR, READ of an unknown field
 2     bad value       nonzero bits outside the field (COMMIT, DISCARD, READ: any bit)
 3     threshold low   threshold value below 64
-4     locked          COMMIT while ``cfg_lock`` (EXTEST owns the pins or guard not IDLE)
 5     poisoned        COMMIT after a rejected word
+4     locked          COMMIT while ``cfg_lock`` (EXTEST owns the pins or guard not IDLE)
 ====  ==============  =================================================================
 
 * Writes go to the shadow set and produce no record.
 * A word rejected with codes 1 to 3 leaves the shadow as it was and poisons
-  it. A COMMIT while poisoned is refused with code 5 (this takes precedence
-  over locked): the shadow reloads from the active set and the poison clears.
+  it. A COMMIT while poisoned is refused with code 5 (checked before
+  locked, as the table lists them): the shadow reloads from the active set and the poison clears.
   DISCARD also reloads the shadow and clears the poison.
 * A COMMIT that is not poisoned and not locked copies the whole shadow into
   the active set in one clk_sys cycle and sends COMMIT with the new commit
@@ -478,8 +478,13 @@ enters the record register. ``cfg_lock`` is sampled in the cycle before
 h + 1, so a COMMIT is effective at h + 1, one cycle after its handshake (the
 target is 4).
 
-``s_cfg_ready = not record_valid and not (input_valid and the input word
-makes a record)``, from flops only. A word is therefore taken only when its
+``s_cfg_ready = accept_enable and not record_valid and not (input_valid and
+the input word makes a record)``, from flops only. ``accept_enable`` is a flop
+cleared by rst_sys and set on every edge without it: ready is low from the
+first edge that samples rst_sys until one cycle after its release, and no
+reset net reaches the port combinationally. As on any stream with a
+synchronous reset, a handshake on an edge that samples rst_sys is void: the
+word is discarded. A word is therefore taken only when its
 record, if any, has a free register one edge later; writes flow at one word a
 cycle, and a word that makes a record holds ready low until evt_arb takes
 its record. No config record is ever dropped.
@@ -564,7 +569,8 @@ reset                  domain, kind                resets
 trst_n low             TCK, asynchronous           TAP state (to TLR), tap_tlr (1),
                                                    tck_activity (0), IR latch (IDCODE),
                                                    BSR update latches (0), tdo/tdo_oe (0),
-                                                   evt_src trst flag (set)
+                                                   IR, BYPASS, IDCODE and BSR shift
+                                                   stages (0), evt_src trst flag (set)
 Test-Logic-Reset       TCK, synchronous            IR latch (IDCODE, falling edge), BSR
                                                    update latches (0, falling edge), pins
                                                    to core (at once through tap_tlr)

@@ -14,6 +14,13 @@ module vox_scan_regfile #(
     output wire [     WIDTH-1:0] rdata
 );
 
+  // Every address must name an entry: a read beyond DEPTH would be undefined.
+  generate
+    if (DEPTH != (1 << ADDR_WIDTH)) begin : g_bad_depth
+      vox_scan_param_error_regfile_depth_must_be_2_pow_addr_width u_param_error ();
+    end
+  endgenerate
+
   // Data storage only: entries are written before the read side may see them.
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
 

@@ -9,6 +9,14 @@ module vox_scan_reset_sync #(
     output wire rst_out
 );
 
+  // A single flop would release straight from its own possibly metastable
+  // output.
+  generate
+    if (STAGES < 2) begin : g_bad_stages
+      vox_scan_param_error_reset_sync_stages_must_be_at_least_2 u_param_error ();
+    end
+  endgenerate
+
   // The last stage drives asynchronous resets downstream and is also the
   // chain's data: that is what a reset synchronizer is.
   /* verilator lint_off SYNCASYNCNET */

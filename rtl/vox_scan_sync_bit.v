@@ -10,6 +10,13 @@ module vox_scan_sync_bit #(
     output wire q
 );
 
+  // A single flop is no synchronizer.
+  generate
+    if (STAGES < 2) begin : g_bad_stages
+      vox_scan_param_error_sync_stages_must_be_at_least_2 u_param_error ();
+    end
+  endgenerate
+
   // Tools that recognise synchronizers key on this name.
   reg [STAGES-1:0] sync_chain_reg;
 
