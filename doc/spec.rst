@@ -512,10 +512,17 @@ type  name        source     tag           value
 ====  ==========  =========  ============  =================================================
 
 * UPDATE_IR is written into the FIFO on the tck rising edge that leaves
-  Update-IR; TAP_RESET on the first tck rising edge that sees
-  Test-Logic-Reset (``tap_tlr = 1`` after ``tap_tlr = 0``). trst_n sets a flag
-  asynchronously; the next tck rising edge writes TAP_RESET with cause trst_n
-  (and no TMS record for the same entry). The TLR *record* waits for TCK; the
+  Update-IR.
+* TAP_RESET is written on the first tck rising edge that sees
+  Test-Logic-Reset after one that did not: ``tap_tlr = 1`` now and ``0`` at
+  the previous rising edge, as held by a flop that neither trst_n nor the
+  write-side reset touches. One Test-Logic-Reset entry gives one record,
+  however long trst_n is held low across tck edges; trst_n asserted while the
+  TAP is already in Test-Logic-Reset is no entry and gives none.
+* The cause is trst_n if trst_n has been low since the previous tck rising
+  edge (a flag set asynchronously by trst_n and cleared by each rising edge
+  while trst_n is high), else TMS. An entry by trst_n with TCK stopped is
+  recorded at the next tck rising edge: the TLR *record* waits for TCK; the
   guard's release does not.
 * While the FIFO's write side is in reset (see `Resets`_), records are not
   written and no lost flag is set: rst_sys clears the whole event path.
@@ -570,7 +577,8 @@ trst_n low             TCK, asynchronous           TAP state (to TLR), tap_tlr (
                                                    tck_activity (0), IR latch (IDCODE),
                                                    BSR update latches (0), tdo/tdo_oe (0),
                                                    IR, BYPASS, IDCODE and BSR shift
-                                                   stages (0), evt_src trst flag (set)
+                                                   stages (0), evt_src trst flag (set);
+                                                   not evt_src's TLR history flop
 Test-Logic-Reset       TCK, synchronous            IR latch (IDCODE, falling edge), BSR
                                                    update latches (0, falling edge), pins
                                                    to core (at once through tap_tlr)

@@ -25,12 +25,15 @@ module vox_scan_evt_src #(
   localparam integer EVT_VALUE_WIDTH = EVT_VALUE_MSB - EVT_VALUE_LSB + 1;
   localparam integer EVT_TAG_WIDTH = EVT_TAG_MSB - EVT_TAG_LSB + 1;
 
-  // Set asynchronously by trst_n, so that a reset entered with TCK stopped is
-  // still reported; the next tck rising edge reports it and clears the flag.
+  // Set asynchronously by trst_n and cleared by every tck rising edge once
+  // trst_n is high: at an edge it says trst_n was asserted since the previous
+  // edge, which names the cause of a Test-Logic-Reset entry.
   reg trst_flag_reg;
-  // tap_tlr as seen at the previous tck rising edge. Set by trst_n as well, so
-  // that a trst_n entry looks like "already in Test-Logic-Reset" and makes no
-  // second record with the TMS cause.
+  // tap_tlr as seen at the previous tck rising edge. Neither trst_n nor the
+  // write-side reset touches it: it must keep the TAP's history through both,
+  // so that an entry by trst_n is seen once however long trst_n is held, and
+  // the first edge after a write-side reset compares with a real value. It is
+  // defined from the first tck edge, and the write side is in reset then.
   reg tlr_prev_reg;
   // Sticky drop flag. Reset by the FIFO's write-side reset, which comes from
   // rst_sys: rst_sys clears the whole event path, and nothing is reported lost
@@ -42,19 +45,10 @@ module vox_scan_evt_src #(
   reg [EVT_VALUE_WIDTH-1:0] evt_value;
   reg [3:0] evt_type;
 
-  // At most one of these is set at any tck rising edge:
-  // * evt_update_ir needs tap_state == Update-IR, hence tap_tlr == 0, while
-  //   evt_tms_reset needs tap_tlr == 1.
-  // * evt_trst needs trst_flag_reg == 1. Only trst_n sets it, and trst_n also
-  //   forces the TAP into Test-Logic-Reset and sets tlr_prev_reg; the TAP
-  //   cannot leave Test-Logic-Reset without a tck rising edge, and that edge
-  //   clears the flag. So at an edge with the flag set, tap_state is
-  //   Test-Logic-Reset (no evt_update_ir) and tlr_prev_reg is 1 (no
-  //   evt_tms_reset).
+  // Both events cannot coincide: Update-IR is not Test-Logic-Reset.
   wire evt_update_ir = (tap_state == TAP_UPDATE_IR);
-  wire evt_tms_reset = tap_tlr & ~tlr_prev_reg;
-  wire evt_trst = trst_flag_reg;
-  wire evt_any = evt_update_ir | evt_tms_reset | evt_trst;
+  wire evt_tlr_entry = tap_tlr & ~tlr_prev_reg;
+  wire evt_any = evt_update_ir | evt_tlr_entry;
 
   // While the write side is in reset nothing is written and nothing is lost.
   wire wr_accept = evt_any & ~wr_full & ~wr_rst;
@@ -69,12 +63,9 @@ module vox_scan_evt_src #(
   endgenerate
 
   always @(*) begin
-    if (evt_trst) begin
+    if (evt_tlr_entry) begin
       evt_type  = EVT_TAP_RESET;
-      evt_value = RESET_CAUSE_TRST;
-    end else if (evt_tms_reset) begin
-      evt_type  = EVT_TAP_RESET;
-      evt_value = RESET_CAUSE_TMS;
+      evt_value = trst_flag_reg ? RESET_CAUSE_TRST : RESET_CAUSE_TMS;
     end else begin
       evt_type  = EVT_UPDATE_IR;
       evt_value = ir_value_ext;
@@ -93,11 +84,13 @@ module vox_scan_evt_src #(
   always @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       trst_flag_reg <= 1'b1;
-      tlr_prev_reg  <= 1'b1;
     end else begin
       trst_flag_reg <= 1'b0;
-      tlr_prev_reg  <= tap_tlr;
     end
+  end
+
+  always @(posedge tck) begin
+    tlr_prev_reg <= tap_tlr;
   end
 
   always @(posedge tck or posedge wr_rst) begin

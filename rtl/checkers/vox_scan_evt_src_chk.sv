@@ -1,5 +1,6 @@
 // Bound checker for vox_scan_evt_src: no write while the FIFO is full or in
-// reset, at most one event a tck edge, record fields, and the lost rule (a
+// reset, one record per Test-Logic-Reset entry however long trst_n is held,
+// at most one event a tck edge, record fields, and the lost rule (a
 // dropped record is always followed by a written record with lost = 1).
 
 module vox_scan_evt_src_chk #(
@@ -15,48 +16,43 @@ module vox_scan_evt_src_chk #(
     input logic [      31:0] m_wr_data,
     input logic              wr_full,
     input logic              evt_update_ir,
-    input logic              evt_tms_reset,
-    input logic              evt_trst
+    input logic              evt_tlr_entry
 );
 
   `include "vox_scan_defs.vh"
 
   // The design's flops start from random values; properties that depend on
-  // them wait until the design has reacted to the reset that defines them
-  // (an asserting edge, or a clock edge with the reset already asserted).
-  logic trst_seen = 1'b0;
+  // them wait until the design has defined them (a first tck edge for the
+  // TLR history, a write-side reset for the lost flag).
+  logic tck_seen = 1'b0;
   logic wr_rst_seen = 1'b0;
 
   // Reference event detection, from the ports only.
   // trst_n low since the previous tck rising edge.
   logic ref_trst_pending;
-  // tap_tlr at the previous tck rising edge; trst_n counts as being in reset.
+  // tap_tlr at the previous tck rising edge, through trst_n and wr_rst alike.
   logic ref_tlr_prev;
   // A record was dropped since the last written one.
   logic ref_lost;
 
   wire ref_update_ir = (tap_state == TAP_UPDATE_IR);
-  wire ref_tms_reset = tap_tlr && !ref_tlr_prev;
-  wire ref_trst = ref_trst_pending;
-  wire ref_event = ref_update_ir || ref_tms_reset || ref_trst;
+  wire ref_tlr_entry = tap_tlr && !ref_tlr_prev;
+  wire ref_event = ref_update_ir || ref_tlr_entry;
 
   wire [3:0] rec_type = m_wr_data[EVT_TYPE_MSB:EVT_TYPE_LSB];
   wire rec_lost = m_wr_data[EVT_LOST_BIT];
   wire [EVT_TAG_MSB-EVT_TAG_LSB:0] rec_tag = m_wr_data[EVT_TAG_MSB:EVT_TAG_LSB];
   wire [EVT_VALUE_MSB-EVT_VALUE_LSB:0] rec_value = m_wr_data[EVT_VALUE_MSB:EVT_VALUE_LSB];
 
-  always @(posedge tck or negedge trst_n) if (!trst_n) trst_seen <= 1'b1;
+  always @(posedge tck) tck_seen <= 1'b1;
   always @(posedge tck or posedge wr_rst) if (wr_rst) wr_rst_seen <= 1'b1;
 
   always @(posedge tck or negedge trst_n) begin
-    if (!trst_n) begin
-      ref_trst_pending <= 1'b1;
-      ref_tlr_prev <= 1'b1;
-    end else begin
-      ref_trst_pending <= 1'b0;
-      ref_tlr_prev <= tap_tlr;
-    end
+    if (!trst_n) ref_trst_pending <= 1'b1;
+    else ref_trst_pending <= 1'b0;
   end
+
+  always @(posedge tck) ref_tlr_prev <= tap_tlr;
 
   always @(posedge tck or posedge wr_rst) begin
     if (wr_rst) ref_lost <= 1'b0;
@@ -74,34 +70,24 @@ module vox_scan_evt_src_chk #(
   else $error("evt_src: tap_tlr=%0b but tap_state=%h", tap_tlr, tap_state);
 
   a_one_event_per_edge :
-  assert property (@(posedge tck) disable iff (!trst_n || !trst_seen) $onehot0(
-      {evt_update_ir, evt_tms_reset, evt_trst}
-  ))
-  else
-    $error(
-        "evt_src: several events at one edge: update_ir=%0b tms_reset=%0b trst=%0b",
-        evt_update_ir,
-        evt_tms_reset,
-        evt_trst
-    );
+  assert property (@(posedge tck) !(evt_update_ir && evt_tlr_entry))
+  else $error("evt_src: Update-IR and Test-Logic-Reset events at one edge");
 
   a_events_match_reference :
-  assert property (@(posedge tck) disable iff (!trst_n || !trst_seen)
-      {evt_update_ir, evt_tms_reset, evt_trst} == {ref_update_ir, ref_tms_reset, ref_trst})
+  assert property (@(posedge tck) disable iff (!tck_seen)
+      {evt_update_ir, evt_tlr_entry} == {ref_update_ir, ref_tlr_entry})
   else
     $error(
-        "evt_src: events update_ir/tms/trst=%b%b%b, expected %b%b%b",
+        "evt_src: events update_ir/tlr_entry=%b%b, expected %b%b",
         evt_update_ir,
-        evt_tms_reset,
-        evt_trst,
+        evt_tlr_entry,
         ref_update_ir,
-        ref_tms_reset,
-        ref_trst
+        ref_tlr_entry
     );
 
   // Every event is written unless the FIFO is full or in reset.
   a_write_when_event :
-  assert property (@(posedge tck) disable iff (!trst_n || !trst_seen)
+  assert property (@(posedge tck) disable iff (!tck_seen)
       m_wr_valid == (ref_event && !wr_full && !wr_rst))
   else
     $error(
@@ -113,10 +99,10 @@ module vox_scan_evt_src_chk #(
     );
 
   a_record_fields :
-  assert property (@(posedge tck) disable iff (!trst_n || !trst_seen) m_wr_valid |->
+  assert property (@(posedge tck) disable iff (!tck_seen) m_wr_valid |->
       rec_tag == '0 &&
-      (ref_trst ? (rec_type == EVT_TAP_RESET && rec_value == RESET_CAUSE_TRST) :
-       ref_tms_reset ? (rec_type == EVT_TAP_RESET && rec_value == RESET_CAUSE_TMS) :
+      (ref_tlr_entry ? (rec_type == EVT_TAP_RESET &&
+       rec_value == (ref_trst_pending ? RESET_CAUSE_TRST : RESET_CAUSE_TMS)) :
        (rec_type == EVT_UPDATE_IR && rec_value == 20'(ir_value))))
   else $error("evt_src: bad record %h (tap_state=%h ir_value=%h)", m_wr_data, tap_state, ir_value);
 
