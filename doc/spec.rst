@@ -365,6 +365,11 @@ every state; only ARMED acts on it.
   synchronized ``tap_tlr`` leaves it (RELEASE), whatever instruction is loaded
   meanwhile and whether or not TCK resumes. trst_n sets ``tap_tlr``
   asynchronously, so the release does not wait for TCK.
+* In ARMED, loss of ownership is checked before expiry: if both come in one
+  cycle the guard goes to IDLE without a trip, since the pins are back with
+  the core and there is nothing left to protect.
+* rst_sys loads the counter with ``STALL_RELOAD_VALUE`` and clears
+  ``expired``.
 * ``cfg_lock = owned or state != IDLE`` tells cfg_ctrl that a COMMIT must be
   refused.
 
@@ -418,8 +423,9 @@ Trip and release records
 
 The guard holds one pending record of each type (TRIP, RELEASE) and an order
 bit telling which of the two is older; the older one is offered to evt_arb
-first. A new record whose slot is still full is dropped and a sticky ``lost``
-flag is set; the next record that enters a slot carries ``lost = 1`` and
+first. A slot whose record evt_arb takes in a cycle is free for a new record
+in that same cycle. A new record whose slot is still full is dropped and a
+sticky ``lost`` flag is set; the next record that enters a slot carries ``lost = 1`` and
 clears it. rst_sys clears both slots and the flag.
 
 Configuration (s_cfg)
