@@ -531,7 +531,10 @@ type  name        source     tag           value
   recorded at the next tck rising edge: the TLR *record* waits for TCK; the
   guard's release does not.
 * While the FIFO's write side is in reset (see `Resets`_), records are not
-  written and no lost flag is set: rst_sys clears the whole event path.
+  written and no lost flag is set: rst_sys clears the whole event path. The
+  write side leaves reset on the second tck rising edge after the registered
+  rst_sys falls. The power-up TAP reset therefore makes no record: the TAP is
+  already in Test-Logic-Reset when the write side starts.
 * **Lost rule.** lost = 1 on a record means that one or more records of the
   same source were dropped since that source's previous record. The sources
   are: TCK records (a full FIFO drops; evt_src marks its next written record),
