@@ -74,7 +74,7 @@ pad_o              out   N_BIDIR             comb      see `Pad multiplexer`_
 pad_oe             out   N_BIDIR             comb      see `Pad multiplexer`_
 pad_i              in    N_BIDIR+N_IN        pad       bidirectional pins first, then inputs
 s_cfg_valid        in    1                   clk_sys   config word valid
-s_cfg_ready        out   1                   clk_sys   0 (rst_sys)
+s_cfg_ready        out   1                   clk_sys   0 from the first edge that samples rst_sys to one cycle after release
 s_cfg_data         in    32                  clk_sys   config word
 m_evt_valid        out   1                   clk_sys   0 (rst_sys)
 m_evt_ready        in    1                   clk_sys   record sink ready
@@ -519,12 +519,23 @@ type  name        source     tag           value
 
 * UPDATE_IR is written into the FIFO on the tck rising edge that leaves
   Update-IR.
-* TAP_RESET is written on the first tck rising edge that sees
-  Test-Logic-Reset after one that did not: ``tap_tlr = 1`` now and ``0`` at
-  the previous rising edge, as held by a flop that neither trst_n nor the
-  write-side reset touches. One Test-Logic-Reset entry gives one record,
-  however long trst_n is held low across tck edges; trst_n asserted while the
-  TAP is already in Test-Logic-Reset is no entry and gives none.
+* TAP_RESET is written at a tck rising edge that finds the TAP in
+  Test-Logic-Reset (``tap_tlr = 1``) when it was not, by either of two views
+  of the previous rising edge held in flops that neither trst_n nor the
+  write-side reset touches: ``tap_tlr`` as that edge sampled it (an entry by
+  TMS is recorded one edge after the edge that makes it), and the state that
+  edge left the TAP in, which is its next-state decode ``tlr_next`` from
+  tap_ctrl, or Test-Logic-Reset if trst_n had been low since the edge before
+  (an entry by trst_n is recorded at the next rising edge, even in the cycle
+  right after the TAP left Test-Logic-Reset).
+* One entry gives one record, however long trst_n is held low across tck
+  edges. trst_n asserted while the TAP is in Test-Logic-Reset is no entry and
+  gives none.
+* Limit: trst_n asserted again in the tck cycle right after the first rising
+  edge that follows an earlier trst_n assertion gives no second record. At
+  that edge the TCK domain cannot tell trst_n still low from trst_n released
+  and asserted again without sampling trst_n, which would take a synchronizer
+  on the asynchronous reset.
 * The cause is trst_n if trst_n has been low since the previous tck rising
   edge (a flag set asynchronously by trst_n and cleared by each rising edge
   while trst_n is high), else TMS. An entry by trst_n with TCK stopped is
@@ -587,7 +598,7 @@ trst_n low             TCK, asynchronous           TAP state (to TLR), tap_tlr (
                                                    BSR update latches (0), tdo/tdo_oe (0),
                                                    IR, BYPASS, IDCODE and BSR shift
                                                    stages (0), evt_src trst flag (set);
-                                                   not evt_src's TLR history flop
+                                                   not evt_src's TLR history flops
 Test-Logic-Reset       TCK, synchronous            IR latch (IDCODE, falling edge), BSR
                                                    update latches (0, falling edge), pins
                                                    to core (at once through tap_tlr)
@@ -624,7 +635,7 @@ connection.
 ==============  ========  =====================================================================
 unit            domain    ports (beyond clocks and resets)
 ==============  ========  =====================================================================
-tap_ctrl        TCK       in tms; out state[3:0], tlr, capture_dr, shift_dr, update_dr,
+tap_ctrl        TCK       in tms; out state[3:0], tlr, tlr_next, capture_dr, shift_dr, update_dr,
                           capture_ir, shift_ir, update_ir (decodes of the state flop),
                           tck_activity
 ir              TCK       in tdi, tlr, capture_ir, shift_ir, update_ir, guard_tripped
@@ -642,7 +653,7 @@ stall_guard     clk_sys   in tck_activity, instr_extest, tap_tlr, stall_threshol
                           out guard_override, guard_tripped, cfg_lock; m_rec valid/ready/data
 cfg_ctrl        clk_sys   s_cfg valid/ready/data; in cfg_lock; out safe_o, safe_oe,
                           stall_threshold[20]; m_rec valid/ready/data
-evt_src         TCK       in trst_n, wr_rst, tap_state, tap_tlr, ir_value, wr_full;
+evt_src         TCK       in trst_n, wr_rst, tap_state, tap_tlr, tap_tlr_next, ir_value, wr_full;
                           out m_wr_valid, m_wr_data[32] (write strobe on tck)
 evt_fifo        both      in rst_sys; out wr_rst (TCK); s_wr_valid/s_wr_data (TCK, no
                           ready: TCK cannot wait), wr_full; m_rd valid/ready/data (clk_sys)

@@ -82,6 +82,7 @@ module vox_scan #(
   // TCK-domain nets
   wire [3:0] tap_state;
   wire tap_tlr;
+  wire tap_tlr_next;
   wire tck_activity;
   wire capture_dr;
   wire shift_dr;
@@ -127,6 +128,7 @@ module vox_scan #(
       .tms         (tms),
       .state       (tap_state),
       .tlr         (tap_tlr),
+      .tlr_next    (tap_tlr_next),
       .capture_dr  (capture_dr),
       .shift_dr    (shift_dr),
       .update_dr   (update_dr),
@@ -267,15 +269,16 @@ module vox_scan #(
   vox_scan_evt_src #(
       .IR_LEN(IR_LEN)
   ) u_evt_src (
-      .tck       (tck),
-      .trst_n    (trst_n),
-      .wr_rst    (evt_wr_rst),
-      .tap_state (tap_state),
-      .tap_tlr   (tap_tlr),
-      .ir_value  (ir_value),
-      .m_wr_valid(evt_wr_valid),
-      .m_wr_data (evt_wr_data),
-      .wr_full   (evt_wr_full)
+      .tck         (tck),
+      .trst_n      (trst_n),
+      .wr_rst      (evt_wr_rst),
+      .tap_state   (tap_state),
+      .tap_tlr     (tap_tlr),
+      .tap_tlr_next(tap_tlr_next),
+      .ir_value    (ir_value),
+      .m_wr_valid  (evt_wr_valid),
+      .m_wr_data   (evt_wr_data),
+      .wr_full     (evt_wr_full)
   );
 
   vox_scan_evt_fifo u_evt_fifo (

@@ -10,6 +10,7 @@ module vox_scan_evt_src #(
     input  wire              wr_rst,
     input  wire [       3:0] tap_state,
     input  wire              tap_tlr,
+    input  wire              tap_tlr_next,
     input  wire [IR_LEN-1:0] ir_value,
     output wire              m_wr_valid,
     output wire [      31:0] m_wr_data,
@@ -29,12 +30,16 @@ module vox_scan_evt_src #(
   // trst_n is high: at an edge it says trst_n was asserted since the previous
   // edge, which names the cause of a Test-Logic-Reset entry.
   reg trst_flag_reg;
-  // tap_tlr as seen at the previous tck rising edge. Neither trst_n nor the
-  // write-side reset touches it: it must keep the TAP's history through both,
-  // so that an entry by trst_n is seen once however long trst_n is held, and
-  // the first edge after a write-side reset compares with a real value. It is
-  // defined from the first tck edge, and the write side is in reset then.
+  // Two views of the TAP before this edge, neither touched by trst_n or the
+  // write-side reset: they keep the TAP's history through both, and are
+  // defined from the first tck edge, while the write side is still in reset.
+  // tlr_prev_reg: tap_tlr as sampled at the previous rising edge, which sees
+  // an entry by TMS one edge after it.
+  // tlr_after_reg: Test-Logic-Reset as the previous rising edge left the TAP
+  // (its next state, or reset if trst_n was low since the edge before); it
+  // sees an entry by trst_n even in the cycle after the TAP left reset.
   reg tlr_prev_reg;
+  reg tlr_after_reg;
   // Sticky drop flag. Reset by the FIFO's write-side reset, which comes from
   // rst_sys: rst_sys clears the whole event path, and nothing is reported lost
   // across it.
@@ -47,7 +52,7 @@ module vox_scan_evt_src #(
 
   // Both events cannot coincide: Update-IR is not Test-Logic-Reset.
   wire evt_update_ir = (tap_state == TAP_UPDATE_IR);
-  wire evt_tlr_entry = tap_tlr & ~tlr_prev_reg;
+  wire evt_tlr_entry = tap_tlr & ~(tlr_prev_reg & tlr_after_reg);
   wire evt_any = evt_update_ir | evt_tlr_entry;
 
   // While the write side is in reset nothing is written and nothing is lost.
@@ -90,7 +95,8 @@ module vox_scan_evt_src #(
   end
 
   always @(posedge tck) begin
-    tlr_prev_reg <= tap_tlr;
+    tlr_prev_reg  <= tap_tlr;
+    tlr_after_reg <= tap_tlr_next | trst_flag_reg;
   end
 
   always @(posedge tck or posedge wr_rst) begin

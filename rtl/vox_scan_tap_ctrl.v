@@ -7,6 +7,7 @@ module vox_scan_tap_ctrl (
     input  wire       tms,
     output wire [3:0] state,
     output wire       tlr,
+    output wire       tlr_next,
     output wire       capture_dr,
     output wire       shift_dr,
     output wire       update_dr,
@@ -66,6 +67,9 @@ module vox_scan_tap_ctrl (
 
   assign state        = state_reg;
   assign tlr          = tlr_reg;
+  // Test-Logic-Reset after this rising edge, if trst_n stays high: evt_src
+  // keeps it to tell a trst_n entry from a TAP that was already in reset.
+  assign tlr_next     = (state_next == TAP_RESET);
   assign capture_dr   = (state_reg == TAP_CAPTURE_DR);
   assign shift_dr     = (state_reg == TAP_SHIFT_DR);
   assign update_dr    = (state_reg == TAP_UPDATE_DR);

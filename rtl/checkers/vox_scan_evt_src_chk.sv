@@ -11,6 +11,7 @@ module vox_scan_evt_src_chk #(
     input logic              wr_rst,
     input logic [       3:0] tap_state,
     input logic              tap_tlr,
+    input logic              tap_tlr_next,
     input logic [IR_LEN-1:0] ir_value,
     input logic              m_wr_valid,
     input logic [      31:0] m_wr_data,
@@ -30,13 +31,15 @@ module vox_scan_evt_src_chk #(
   // Reference event detection, from the ports only.
   // trst_n low since the previous tck rising edge.
   logic ref_trst_pending;
-  // tap_tlr at the previous tck rising edge, through trst_n and wr_rst alike.
+  // tap_tlr at the previous tck rising edge, and Test-Logic-Reset as that
+  // edge left the TAP, through trst_n and wr_rst alike.
   logic ref_tlr_prev;
+  logic ref_tlr_after;
   // A record was dropped since the last written one.
   logic ref_lost;
 
   wire ref_update_ir = (tap_state == TAP_UPDATE_IR);
-  wire ref_tlr_entry = tap_tlr && !ref_tlr_prev;
+  wire ref_tlr_entry = tap_tlr && !(ref_tlr_prev && ref_tlr_after);
   wire ref_event = ref_update_ir || ref_tlr_entry;
 
   wire [3:0] rec_type = m_wr_data[EVT_TYPE_MSB:EVT_TYPE_LSB];
@@ -52,7 +55,10 @@ module vox_scan_evt_src_chk #(
     else ref_trst_pending <= 1'b0;
   end
 
-  always @(posedge tck) ref_tlr_prev <= tap_tlr;
+  always @(posedge tck) begin
+    ref_tlr_prev  <= tap_tlr;
+    ref_tlr_after <= tap_tlr_next || ref_trst_pending;
+  end
 
   always @(posedge tck or posedge wr_rst) begin
     if (wr_rst) ref_lost <= 1'b0;
