@@ -531,11 +531,11 @@ type  name        source     tag           value
 * One entry gives one record, however long trst_n is held low across tck
   edges. trst_n asserted while the TAP is in Test-Logic-Reset is no entry and
   gives none.
-* Limit: trst_n asserted again in the tck cycle right after the first rising
-  edge that follows an earlier trst_n assertion gives no second record. At
-  that edge the TCK domain cannot tell trst_n still low from trst_n released
-  and asserted again without sampling trst_n, which would take a synchronizer
-  on the asynchronous reset.
+* Limit: trst_n asserted in the tck cycle right after the first rising edge
+  at which trst_n is high after it was low gives no record. At that edge the
+  TCK domain cannot tell trst_n still low from trst_n released and asserted
+  again without sampling trst_n, which would take a synchronizer on the
+  asynchronous reset.
 * The cause is trst_n if trst_n has been low since the previous tck rising
   edge (a flag set asynchronously by trst_n and cleared by each rising edge
   while trst_n is high), else TMS. An entry by trst_n with TCK stopped is

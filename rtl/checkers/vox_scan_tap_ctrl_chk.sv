@@ -7,6 +7,7 @@ module vox_scan_tap_ctrl_chk (
     input logic       tms,
     input logic [3:0] state,
     input logic       tlr,
+    input logic       tlr_next,
     input logic       capture_dr,
     input logic       shift_dr,
     input logic       update_dr,
@@ -113,6 +114,17 @@ module vox_scan_tap_ctrl_chk (
       (rise_count >= 2) && !trst_since_rise && !trst_before_last_rise |->
       tck_activity != activity_before_last_rise)
   else $error("tap_ctrl: tck_activity did not toggle on a tck rising edge");
+
+  // Only two transitions lead into Test-Logic-Reset: TMS = 1 in
+  // Test-Logic-Reset and in Select-IR-Scan.
+  a_tlr_next_decode :
+  assert property (@(posedge tck) tlr_next == (tms && (state == TAP_RESET || state == TAP_SELECT_IR)))
+  else $error("tap_ctrl: tlr_next=%0b in state %h with tms=%0b", tlr_next, state, tms);
+
+  // What tlr_next announces is what the edge does, unless trst_n intervened.
+  a_tlr_follows_tlr_next :
+  assert property (@(posedge tck) rise_count >= 1 |=> trst_since_rise || tlr == $past(tlr_next))
+  else $error("tap_ctrl: tlr=%0b after an edge that announced tlr_next=%0b", tlr, $past(tlr_next));
 
 endmodule
 

@@ -1,6 +1,7 @@
 // Unit test of vox_scan_tap_ctrl against the specification's TAP next-state
-// table: every state under both TMS values, five-TMS reset from every state,
-// trst_n in every state with tck running or stopped high or low, random TMS.
+// table: every state under both TMS values (next state and the tlr_next
+// decode), five-TMS reset from every state, trst_n in every state with tck
+// running or stopped high or low, random TMS.
 
 module tb_tap_ctrl;
   import tck_tb_pkg::*;
@@ -19,6 +20,7 @@ module tb_tap_ctrl;
 
   wire [3:0] state;
   wire tlr;
+  wire tlr_next;
   wire capture_dr;
   wire shift_dr;
   wire update_dr;
@@ -33,6 +35,7 @@ module tb_tap_ctrl;
       .tms         (tms),
       .state       (state),
       .tlr         (tlr),
+      .tlr_next    (tlr_next),
       .capture_dr  (capture_dr),
       .shift_dr    (shift_dr),
       .update_dr   (update_dr),
@@ -46,6 +49,10 @@ module tb_tap_ctrl;
   int seed = 0;
   int cycles = 0;
   bit pair_seen[16][2];
+  // tlr_next checked between edges in each state for each tms value.
+  bit tlr_next_seen[16][2];
+  // tlr_next checked under trst_n for tms = 0 and 1.
+  bit tlr_next_trst_seen[2];
   bit five_ones_seen[16];
   // trst_n per state: [0] tck running, [1] stopped high, [2] stopped low.
   bit trst_seen[16][3];
@@ -102,6 +109,19 @@ module tb_tap_ctrl;
            ));
     if (tlr !== (ref_state == TAP_RESET))
       fail($sformatf("%s: tlr=%b, expected %b", where, tlr, ref_state == TAP_RESET));
+    if (tlr_next !== (tap_next(ref_state, tms) == TAP_RESET))
+      fail($sformatf(
+           "%s: tlr_next=%b in %s with tms=%b, expected %b",
+           where,
+           tlr_next,
+           tap_name(
+               ref_state
+           ),
+           tms,
+           tap_next(
+               ref_state, tms
+           ) == TAP_RESET
+           ));
     if (capture_dr !== (ref_state == TAP_CAPTURE_DR))
       fail($sformatf("%s: capture_dr=%b in %s", where, capture_dr, tap_name(ref_state)));
     if (shift_dr !== (ref_state == TAP_SHIFT_DR))
@@ -180,6 +200,44 @@ module tb_tap_ctrl;
            tlr,
            tck_activity
            ));
+    // Test-Logic-Reset stays on tms = 1 and goes to Run-Test/Idle on 0, so
+    // the next-state decode equals tms, with or without trst_n.
+    if (tlr_next !== tms)
+      fail($sformatf("%s: tlr_next=%b in Test-Logic-Reset with tms=%b", where, tlr_next, tms));
+    else if (!trst_n) tlr_next_trst_seen[tms] = 1'b1;
+  endtask
+
+  // Called between edges, at an odd time, with the controller in the given
+  // state: tlr_next for tms = 0 and tms = 1, against the next-state table.
+  // Only two table entries lead to Test-Logic-Reset, both on tms = 1: from
+  // Test-Logic-Reset itself and from Select-IR.
+  task automatic check_tlr_next_in_state(input logic [3:0] in_state);
+    logic saved_tms;
+    logic expected;
+    saved_tms = tms;
+    for (int t = 0; t < 2; t++) begin
+      #1;
+      tms = t[0];
+      #1;
+      expected = t[0] && (in_state == TAP_RESET || in_state == TAP_SELECT_IR);
+      if (expected !== (tap_next(in_state, t[0]) == TAP_RESET))
+        $fatal(1, "FAIL testbench: Test-Logic-Reset entries disagree with the next-state table");
+      if (state !== in_state) fail($sformatf("tlr_next check: not in %s", tap_name(in_state)));
+      else if (tlr_next !== expected)
+        fail($sformatf(
+             "tlr_next=%b in %s with tms=%0d between edges, expected %b",
+             tlr_next,
+             tap_name(
+                 in_state
+             ),
+             t,
+             expected
+             ));
+      else tlr_next_seen[in_state][t] = 1'b1;
+    end
+    #1;
+    tms = saved_tms;
+    #1;
   endtask
 
   // trst_n asserted strictly between edges, inside the present state's
@@ -218,6 +276,15 @@ module tb_tap_ctrl;
     trst_n = 1'b0;
     #1;
     check_in_reset($sformatf("%s, at assertion", where));
+    // Both tms values under trst_n with no edge: the decode follows tms.
+    #1;
+    tms = 1'b0;
+    #1;
+    check_in_reset($sformatf("%s, tms=0 under trst_n", where));
+    #1;
+    tms = 1'b1;
+    #1;
+    check_in_reset($sformatf("%s, tms=1 under trst_n", where));
     repeat (2 * TCK_HALF * $urandom_range(1, 3) - 1) #1;
     #1;
     check_in_reset($sformatf("%s, held", where));
@@ -264,6 +331,7 @@ module tb_tap_ctrl;
     for (int s = 0; s < 16; s++) begin
       for (int t = 0; t < 2; t++) begin
         goto_state(4'(s));
+        check_tlr_next_in_state(4'(s));
         expected = tap_next(4'(s), t[0]);
         step(t[0]);
         if (state !== expected)
@@ -331,11 +399,17 @@ module tb_tap_ctrl;
       for (int t = 0; t < 2; t++)
       if (!pair_seen[s][t]) fail($sformatf("not covered: %s with tms=%0d", tap_name(4'(s)), t));
       if (!five_ones_seen[s]) fail($sformatf("not covered: five tms=1 from %s", tap_name(4'(s))));
+      for (int t = 0; t < 2; t++)
+      if (!tlr_next_seen[s][t])
+        fail($sformatf("not covered: tlr_next in %s with tms=%0d", tap_name(4'(s)), t));
       for (int k = 0; k < 3; k++)
       if (!trst_seen[s][k])
         fail($sformatf("not covered: trst_n case %0d in %s", k, tap_name(4'(s))));
     end
 
+    for (int t = 0; t < 2; t++)
+    if (!tlr_next_trst_seen[t])
+      fail($sformatf("not covered: tlr_next under trst_n with tms=%0d", t));
     if (errors == 0) begin
       $display("PASS tb_tap_ctrl seed=%0d cycles=%0d", seed, cycles);
       $finish;
