@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs one simulation binary once per seed; passes only if every run exits 0
-# within its time limit and prints a line starting with PASS.
-# usage: run_seeds.sh BINARY LOGDIR TIMEOUT_S SEED... [-- EXTRA_ARGS...]
+# within its time limit and prints a line starting with PASS. Prints each
+# run's FIGURE lines (measured figures and their targets).
+# Arguments: binary, log folder, time limit (s), seeds, then -- and extra args.
 set -u
 bin=$1 logdir=$2 limit=$3
 shift 3
@@ -17,6 +18,8 @@ for seed in "${seeds[@]}"; do
   rc=$?
   if [ $rc -eq 0 ] && grep -q '^PASS' "$log"; then
     echo "PASS $(basename "$bin") seed=$seed"
+    # Measured figures beside their targets; the test itself fails on a miss.
+    grep '^FIGURE' "$log" | sed 's/^/  /'
   else
     echo "FAIL $(basename "$bin") seed=$seed rc=$rc (log: $log)"
     tail -n 20 "$log"
