@@ -1,0 +1,161 @@
+# vox_scan
+
+An IEEE 1149.1 test access port and boundary-scan register, in Verilog-2005,
+for a digital I/O chip that drives railway-interlocking safety outputs. It adds
+a *stall guard*: when EXTEST owns the pins and TCK stops for the configured
+number of clk_sys cycles, every output pin takes its configured safe value and
+enable, TDO_oe drops and a TRIP record is sent; the override holds until the
+TAP passes through Test-Logic-Reset. SAMPLE/PRELOAD never touches the pins.
+
+The specification is `doc/spec.rst` (ports, parameters, TAP timing, boundary
+register table, stall-guard latency budget, config and event formats, CDC and
+reset tables, integration requirements). `doc/vox_scan.bsd` is a hand-written
+BSDL file for the default parameters.
+
+| parameter | default |
+|---|---|
+| N_BIDIR, N_IN | 16, 4 (52 boundary cells) |
+| IR_LEN | 5 |
+| IDCODE | 32'h1B5C_A0C3 |
+| IDCODE_OP, SAMPLE_OP, EXTEST_OP | 00001, 00010, 00110 (BYPASS is all ones) |
+| STALL_CYCLES | 800000 (2 ms at 400 MHz), 64 to 2^20-1 |
+| RESET_SAFE_O, RESET_SAFE_OE | all zeros |
+
+## Layout
+
+| path | contents |
+|---|---|
+| `rtl/` | one module per file; `vox_scan.f` lists the design, `checkers.f` the bound checkers |
+| `rtl/checkers/` | bound SystemVerilog checkers, one per unit and one for the top; simulation only |
+| `tests/unit/<unit>/` | unit testbenches (SystemVerilog, Verilator), each with a `unit.mk` |
+| `tests/model/` | C++ reference model of the TAP, registers, guard, config rules and event scoreboard |
+| `tests/top/` | C++ Verilator top-level harness and tests, OpenOCD and sigrok checks |
+| `tests/cases/` | test inputs written by the project (OpenOCD config, scripted TAP sequence) |
+| `constraints/vox_scan.sdc` | clocks, port delays and crossing exceptions, each with its reason |
+| `flow/` | Yosys elaboration script, ORFS `config.mk` for ASAP7, STA report script |
+
+## Build and test
+
+The test command, which `.ci/run` runs after installing its packages:
+
+    make -j"$(nproc)" lint test elab
+
+- `make lint`: Verilator `-Wall` (Verilog-2005) on the RTL, Verilator again with
+  the checkers, slang `-Werror` on both, Verible's format check on every `.v`
+  and `.sv` file.
+- `make test`: every unit test (`make unit-<name>`) and every top-level test
+  (`make top-<name>`), each on fixed named seeds, from random initial state
+  (`--x-initial unique`, `+verilator+rand+reset+2`), with the bound checkers on
+  (`--assert`).
+- `make elab`: Yosys reads the whole design (slang front end), flattens it and
+  fails on any latch, combinational loop, undriven or multiply driven net.
+- `make synth-timing` (outside CI): ORFS synthesis on ASAP7, then OpenSTA at
+  the WC and BC corners.
+
+`.ci/run` installs `sigrok-cli`, `openocd`, `make`, `g++` and `python3` from
+Debian and expects Verilator 5.052, slang, Verible and Yosys (with read_slang)
+on PATH, as on the EDA image this project is developed on; it fails if any is
+missing. It needs no HOME.
+
+## Lint waivers
+
+| waiver | where | reason |
+|---|---|---|
+| UNUSEDPARAM | `rtl/vox_scan_defs.vh` | each includer uses only some of the shared constants |
+| SYNCASYNCNET | `rtl/vox_scan_reset_sync.v` | a reset synchronizer's last stage is both chain data and a downstream asynchronous reset |
+| UNUSEDSIGNAL, PROCASSINIT, SYNCASYNCNET | checker lint run only (`Makefile`) | checkers observe part of what they bind to, start their bookkeeping from a declared value and sample trst_n on a clock |
+
+## Measured figures
+
+Figures printed by `make test` (each run's `FIGURE` lines, beside their
+targets; a test fails when its figure misses) and by `make synth-timing`.
+Values below are from the named make targets on the default parameters.
+
+| figure | target (requirements) | measured | make target |
+|---|---|---|---|
+| trip latency after the last tck rising edge, stopped high and low, every TAP state with EXTEST active | <= threshold + 4 | threshold + 1.08 to threshold + 2.00 | `top-stall` |
+| trip latency over 16 synchronizer phases, including the late-capture case | <= threshold + 4 | threshold + 2 to threshold + 3 | `unit-stall_guard` |
+| trips with a tck period of threshold - 4 | 0 | 0 | `unit-stall_guard`, `top-corner` |
+| trip at a tck period of threshold + 4 | within threshold + 4 | threshold + 2.00, none missed | `top-corner` |
+| pad_o/pad_oe differing from core under SAMPLE/PRELOAD, tck far below the threshold | 0 cycles | 0 | `top-sample` |
+| COMMIT effective after its s_cfg handshake | <= 4 cycles | 1 cycle | `unit-cfg_ctrl`, `top-config` |
+| config words accepted a cycle when no record waits | 1 | 1.000 | `unit-cfg_ctrl`, `top-config` |
+| event records a cycle, sink always ready | 1 | 1.000 | `unit-evt_arb`, `top-events` |
+| OpenOCD: TAPs found, IR length, IDCODE | 1, 5, 0x1b5ca0c3 | 1, 5, 0x1b5ca0c3 | `top-openocd` |
+| sigrok JTAG decoder state sequence against the model | equal | equal (3293 edges a seed) | `top-sigrok` |
+| `.ci/run` wall time | about 10 min | 3 min 26 s on this 8-thread machine | `.ci/run` |
+
+Synthesis and static timing, `make synth-timing` (ORFS on ASAP7, slang front
+end, `-noabc`; OpenSTA on the synthesized netlist with ideal clocks, since it
+is not placed; clk_sys 2500 ps, tck 20000 ps, 20% port delays). Worst slack
+in ps; hold is not checked between the asynchronous clocks (see the SDC):
+
+| corner | clk_sys setup | clk_sys hold | tck setup | tck hold | tck to clk_sys | clk_sys to tck |
+|---|---|---|---|---|---|---|
+| WC (slow) | 1407.1 | 73.8 | 6012.5 | 69.7 | 1621.1 | 1891.4 |
+| BC (fast) | 1456.0 | 36.7 | 6007.0 | 30.5 | 1823.1 | 1951.3 |
+
+2495 cells after synthesis. No path fails, so no RTL change was needed for
+timing. The stall counter's compare is already registered (`expired`), and
+the override's path to tdo_oe is bounded on its own in the SDC: the tester's
+tck-relative output delay on tdo_oe does not apply to a clk_sys path.
+
+## What the tests check
+
+Unit tests (`tests/unit/`, SystemVerilog on Verilator, four fixed seeds each,
+random initial state, bound checkers on): each unit against a model written
+from the specification, directed and random, with reset in operation and bad
+input; several units at more than one parameter set (`ir_len8`, `ir_len3`,
+`bsr_small`, `cfg_ctrl_n20`).
+
+Top-level tests (`tests/top/`, C++ harness on the Verilated top with all bound
+checkers): clk_sys and tck as independent clocks with chosen ratio, phase and
+jitter; a bit-banged TAP; an s_cfg driver; an m_evt sink with random
+back-pressure; random core_o/core_oe/pad_i every cycle. Every clk_sys cycle
+the pins, tdo_oe and core_i are compared with the C++ model (the guard as a
+window of allowed trip cycles); tdo is compared at every falling edge while
+tdo_oe is high; every record goes through a scoreboard that allows a missing
+record only where the next record of its source carries lost. Tests:
+`top-stall`, `top-sample`, `top-tap`, `top-corner`, `top-config`,
+`top-events`, `top-soak` (four seeds, about 2 million cycles each), and the
+OpenOCD (`top-openocd`) and sigrok (`top-sigrok`) checks, which run their own
+harness (`tests/top/jtag_server.cpp`) serving remote_bitbang on a Unix socket.
+
+What they do not check:
+- Metastability: Verilator is deterministic, so at the top level the
+  synchronizers always take the nominal path. The stall-guard unit test moves
+  tck edges just past a clk_sys edge to produce the late-capture case.
+- X propagation: Verilator simulates two states; random initial state stands
+  in for unknown power-up values.
+- Top-level runs use the default parameters only; other parameter sets are
+  run at unit level only.
+- tck faster than f_clk_sys / 4 is run at unit level only (stall guard and
+  FIFO), not at the top level.
+- The synthesized netlist is not simulated, and nothing is placed or routed.
+
+## Known issues
+
+A line each: what is missing or limited, and why.
+
+- `make pnr` (placement, routing, routed timing at both corners, a top-level
+  test and an Icarus reset-from-X run on the netlist) is not built yet: the
+  timing figures above are from the synthesized, unplaced netlist only.
+- `make coverage`, `make formal` and `make mutants` (line/branch coverage,
+  SymbiYosys proofs of the key properties, 30 recorded one-line mutants) are
+  not built yet. One-line fault probes were run by hand on copies of the RTL
+  while the tests were written; they are not recorded in the repository.
+- Event path, specification limit: trst_n asserted in the tck cycle right
+  after the first rising edge at which trst_n is high again gives no
+  TAP_RESET record, and no later record says so (`top-events` checks the
+  limit as stated). Closing it would take a synchronizer on trst_n.
+- A Test-Logic-Reset entry by TMS with a trst_n pulse before the edge that
+  records it is reported with cause trst_n.
+- OpenOCD 0.12 treats the TAP as in BYPASS after TRST and aborts on a DR scan
+  before an IR scan, so `top-openocd` reads IDCODE after an explicit IR scan;
+  IDCODE selected by trst_n and by five TMS = 1 clocks is checked in
+  `top-tap` and `unit-ir` instead.
+- sigrok's JTAG decoder starts in Run-Test/Idle and ignores TRST; the
+  comparison in `top-sigrok` accounts for its first two states, and scans
+  that pass through Pause are compared by kind, not by bits.
+- The guard's record-slot overflow is reached in `top-events` only; the soak
+  produces no guard drops.
