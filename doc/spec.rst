@@ -669,8 +669,10 @@ until ready, data stable while valid and not ready.
 Checkers
 ========
 
-Each unit has a bound SystemVerilog checker in ``rtl/checkers/``, compiled
-into every simulation with ``--assert`` and never synthesized:
+Each unit but the three wrappers (sync_bit, reset_sync, regfile: a flop
+chain and an array, tested directly) has a bound SystemVerilog checker in
+``rtl/checkers/``, and the top level has one more; they are compiled into
+every simulation with ``--assert`` and never synthesized:
 
 * valid/ready rules on s_cfg, m_evt and the internal record streams;
 * Gray pointers change at most one bit a clock; no FIFO write when full, no
