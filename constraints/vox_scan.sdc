@@ -9,6 +9,19 @@ create_clock -name clk_sys -period $clk_sys_period [get_ports clk_sys]
 # edge, the IR/BSR update latches and TDO retiming on the falling edge.
 create_clock -name tck -period $tck_period [get_ports tck]
 
+# Before clock-tree synthesis: setup margin for jitter and skew, hold margin
+# for skew alone (jitter does not act between the launch and capture of one
+# edge), and a realistic clock slew at the flops.
+set_clock_uncertainty -setup 100 [get_clocks {clk_sys tck}]
+set_clock_uncertainty -hold 30 [get_clocks {clk_sys tck}]
+set_clock_transition 30 [get_clocks {clk_sys tck}]
+
+# Ports are driven by a small buffer and drive a few fF, so that input slews
+# and output loads are not ideal.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
+  [delete_from_list [all_inputs] [get_ports {clk_sys tck}]]
+set_load 3 [all_outputs]
+
 # System-side ports: 20% of the clk_sys period outside the block each way.
 set sys_io_delay [expr {0.2 * $clk_sys_period}]
 set_input_delay $sys_io_delay -clock clk_sys [get_ports {rst_sys s_cfg_valid s_cfg_data* m_evt_ready}]
@@ -20,10 +33,14 @@ set_output_delay $sys_io_delay -clock clk_sys [get_ports {s_cfg_ready m_evt_vali
 set_input_delay $sys_io_delay -clock clk_sys [get_ports {core_o* core_oe* pad_i*}]
 set_output_delay $sys_io_delay -clock clk_sys [get_ports {pad_o* pad_oe* core_i*}]
 
-# TAP ports: the tester drives tms/tdi from the tck falling edge and samples
-# tdo on the rising edge; 20% of the tck period each way.
+# TAP ports: the tester drives tms, tdi and (with tck running) trst_n from
+# the tck falling edge and samples tdo on the rising edge; 20% of the tck
+# period each way. trst_n asserts the TAP asynchronously, but with tck
+# running the specification requires it to change with tms timing, which
+# this delay times (recovery and removal at the TAP flops, the data paths it
+# starts into the event FIFO).
 set tap_io_delay [expr {0.2 * $tck_period}]
-set_input_delay $tap_io_delay -clock tck [get_ports {tms tdi trst_n}]
+set_input_delay $tap_io_delay -clock tck -clock_fall [get_ports {tms tdi trst_n}]
 set_output_delay $tap_io_delay -clock tck [get_ports {tdo tdo_oe}]
 
 # Crossings between the two asynchronous clocks. They are all synchronized

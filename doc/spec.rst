@@ -321,7 +321,9 @@ override    test-owned   pad_o[p]      pad_oe[p]     tdo_oe
 ==========  ===========  ============  ============  ==============
 
 ``core_i = pad_i`` always. SAMPLE/PRELOAD is never test-owned: under it the
-pads equal the core on every cycle, whatever TCK does. The mux has no state.
+pads equal the core on every cycle, whatever TCK does, unless a trip from an
+earlier EXTEST still holds the override (only Test-Logic-Reset releases it).
+The mux has no state.
 
 Stall guard
 ===========
@@ -360,7 +362,14 @@ every state; only ARMED acts on it.
   the first cycle after release the guard goes to TRIPPED (TRIP, cause
   "system reset") if the pins are owned, else IDLE. A clk_sys reset is
   treated as a stall because the guard cannot vouch for TCK across its own
-  reset; test-owned pins never leave the safe state through it.
+  reset; test-owned pins never leave the safe state through it. During
+  rst_sys the safe set is the reset set (``RESET_SAFE_O``/``RESET_SAFE_OE``),
+  since rst_sys reloads the config, and ``guard_tripped`` reads 0.
+* A rst_sys while TRIPPED with the pins no longer owned (another instruction
+  loaded since the trip) ends the trip without Test-Logic-Reset and without a
+  RELEASE record: the override follows the owned level during rst_sys, so
+  the pins, not test-owned, return to the core, and the guard re-decides
+  from the owned level at release.
 * TRIPPED drives ``guard_override = 1`` and ``guard_tripped = 1``. Only the
   synchronized ``tap_tlr`` leaves it (RELEASE), whatever instruction is loaded
   meanwhile and whether or not TCK resumes. trst_n sets ``tap_tlr``
@@ -582,6 +591,10 @@ guard_tripped          clk_sys -> TCK     sync_bit on tck, captured in Capture-I
 override, safe set     clk_sys -> pins    combinational to pad_o/pad_oe/tdo_oe only;
                                           never sampled by a TCK flop
 rst_sys                clk_sys -> TCK     registered, then reset_sync on tck
+core_o, core_oe,       core -> TCK        sampled asynchronously by the BSR input
+pad_i                                     and output cells in Capture-DR, as in any
+                                          boundary scan: a pin changing at the
+                                          capture edge may read either value
 =====================  =================  ==========================================
 
 No other signal crosses. The bound checkers assert that each Gray pointer
@@ -623,7 +636,23 @@ Integration requirements
 * f_tck <= f_clk_sys / 4 (400 MHz / 50 MHz gives 8). Outside this ratio the
   activity toggle can alias; see `Latency budget`_ for why that only trips.
 * clk_sys must run whenever the pins may be test-owned: the guard is the
-  only protection and it counts clk_sys cycles.
+  only protection and it counts clk_sys cycles. A stopped clk_sys is not
+  detected here.
+* trst_n resets the TAP asynchronously and may change at any time while tck
+  is stopped. While tck runs, assert and release it with the timing of tms
+  (driven from the tck falling edge, as the SDC constrains it), and release it
+  with tms = 1. The event FIFO's write side is not reset by trst_n, so a
+  trst_n edge inside the setup or hold window of a tck rising edge can
+  corrupt the FIFO's write pointer or a record until the next rst_sys; the
+  pins are not affected. With tms = 1 at release, a release near an edge
+  leaves the TAP in Test-Logic-Reset whichever way the edge resolves.
+* The pad mux is combinational. When a select changes (EXTEST update,
+  Test-Logic-Reset entry, trip) between two data inputs that are equal, a pin
+  may still glitch for a gate delay; where a pin cannot tolerate that, map
+  the mux to a hazard-free cell and keep it through synthesis.
+* Debug adapters that pause TCK for longer than the active threshold during
+  an EXTEST session will trip the guard; this is the intended behaviour. The
+  default threshold is 2 ms at 400 MHz.
 
 Unit interfaces
 ===============

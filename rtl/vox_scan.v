@@ -7,9 +7,9 @@ module vox_scan #(
     parameter integer N_IN = 4,
     parameter integer IR_LEN = 5,
     parameter [31:0] IDCODE = 32'h1B5C_A0C3,
-    parameter [IR_LEN-1:0] IDCODE_OP = 5'b00001,
-    parameter [IR_LEN-1:0] SAMPLE_OP = 5'b00010,
-    parameter [IR_LEN-1:0] EXTEST_OP = 5'b00110,
+    parameter [IR_LEN-1:0] IDCODE_OP = {{(IR_LEN - 1) {1'b0}}, 1'b1},
+    parameter [IR_LEN-1:0] SAMPLE_OP = {{(IR_LEN - 2) {1'b0}}, 2'b10},
+    parameter [IR_LEN-1:0] EXTEST_OP = {{(IR_LEN - 3) {1'b0}}, 3'b110},
     parameter integer STALL_CYCLES = 800000,
     parameter [N_BIDIR-1:0] RESET_SAFE_O = {N_BIDIR{1'b0}},
     parameter [N_BIDIR-1:0] RESET_SAFE_OE = {N_BIDIR{1'b0}}
@@ -46,6 +46,12 @@ module vox_scan #(
   `include "vox_scan_defs.vh"
 
   localparam [IR_LEN-1:0] BYPASS_OP = {IR_LEN{1'b1}};
+  // Limits set by the word formats: 16 config banks of 16 pins, an IR that
+  // fits the 20-bit record value, a threshold that fits the stall counter.
+  localparam integer MAX_N_BIDIR = CFG_MAX_BANKS * CFG_BANK_WIDTH;
+  localparam integer MIN_IR_LEN = 3;
+  localparam integer MAX_IR_LEN = EVT_VALUE_MSB - EVT_VALUE_LSB + 1;
+  localparam integer MAX_STALL_CYCLES = (1 << STALL_COUNT_WIDTH) - 1;
 
   // Elaboration-time parameter checks. Verilog-2005 has no $error in a
   // generate block, so an illegal setting instances a module that does not
@@ -54,16 +60,16 @@ module vox_scan #(
     if (IDCODE[0] != 1'b1) begin : g_bad_idcode
       vox_scan_param_error_idcode_bit0_must_be_1 u_param_error ();
     end
-    if (N_BIDIR < 1 || N_BIDIR > 256) begin : g_bad_n_bidir
+    if (N_BIDIR < 1 || N_BIDIR > MAX_N_BIDIR) begin : g_bad_n_bidir
       vox_scan_param_error_n_bidir_must_be_1_to_256 u_param_error ();
     end
     if (N_IN < 0) begin : g_bad_n_in
       vox_scan_param_error_n_in_must_not_be_negative u_param_error ();
     end
-    if (IR_LEN < 3 || IR_LEN > 20) begin : g_bad_ir_len
+    if (IR_LEN < MIN_IR_LEN || IR_LEN > MAX_IR_LEN) begin : g_bad_ir_len
       vox_scan_param_error_ir_len_must_be_3_to_20 u_param_error ();
     end
-    if (STALL_CYCLES < 64 || STALL_CYCLES > 1048575) begin : g_bad_stall
+    if (STALL_CYCLES < STALL_MIN_THRESHOLD || STALL_CYCLES > MAX_STALL_CYCLES) begin : g_bad_stall
       vox_scan_param_error_stall_cycles_must_be_64_to_1048575 u_param_error ();
     end
     if (IDCODE_OP == SAMPLE_OP || IDCODE_OP == EXTEST_OP || SAMPLE_OP == EXTEST_OP)

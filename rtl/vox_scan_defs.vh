@@ -5,7 +5,8 @@
 // Each includer uses only some of these names.
 /* verilator lint_off UNUSEDPARAM */
 
-// TAP controller state codes (the 4-bit encoding of IEEE 1149.1 Table 6-3).
+// TAP controller state codes: the customary 4-bit encoding of the IEEE 1149.1
+// controller states.
 localparam [3:0] TAP_EXIT2_DR = 4'h0;
 localparam [3:0] TAP_EXIT1_DR = 4'h1;
 localparam [3:0] TAP_SHIFT_DR = 4'h2;

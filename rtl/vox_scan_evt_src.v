@@ -59,7 +59,11 @@ module vox_scan_evt_src #(
   wire wr_accept = evt_any & ~wr_full & ~wr_rst;
   wire wr_drop = evt_any & wr_full & ~wr_rst;
 
+  // The record value holds the whole IR.
   generate
+    if (IR_LEN < 1 || IR_LEN > EVT_VALUE_WIDTH) begin : g_bad_ir_len
+      vox_scan_param_error_ir_len_must_fit_record_value u_param_error ();
+    end
     if (IR_LEN < EVT_VALUE_WIDTH) begin : g_ir_pad
       assign ir_value_ext = {{(EVT_VALUE_WIDTH - IR_LEN) {1'b0}}, ir_value};
     end else begin : g_ir_full

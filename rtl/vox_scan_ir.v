@@ -3,9 +3,9 @@
 
 module vox_scan_ir #(
     parameter integer IR_LEN = 5,
-    parameter [IR_LEN-1:0] IDCODE_OP = 5'b00001,
-    parameter [IR_LEN-1:0] SAMPLE_OP = 5'b00010,
-    parameter [IR_LEN-1:0] EXTEST_OP = 5'b00110
+    parameter [IR_LEN-1:0] IDCODE_OP = {{(IR_LEN - 1) {1'b0}}, 1'b1},
+    parameter [IR_LEN-1:0] SAMPLE_OP = {{(IR_LEN - 2) {1'b0}}, 2'b10},
+    parameter [IR_LEN-1:0] EXTEST_OP = {{(IR_LEN - 3) {1'b0}}, 3'b110}
 ) (
     input  wire              tck,
     input  wire              trst_n,

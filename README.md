@@ -87,16 +87,19 @@ Values below are from the named make targets on the default parameters.
 
 Synthesis and static timing, `make synth-timing` (ORFS on ASAP7, slang front
 end, `-noabc`; OpenSTA on the synthesized netlist with ideal clocks, since it
-is not placed; clk_sys 2500 ps, tck 20000 ps, 20% port delays). Worst slack
-in ps; hold is not checked between the asynchronous clocks (see the SDC):
+is not placed; clk_sys 2500 ps, tck 20000 ps, 20% port delays, 100 ps setup
+and 30 ps hold uncertainty, buffer-driven inputs, 3 fF output loads). Worst
+slack in ps; hold is not checked between the asynchronous clocks (see the
+SDC):
 
 | corner | clk_sys setup | clk_sys hold | tck setup | tck hold | tck to clk_sys | clk_sys to tck |
 |---|---|---|---|---|---|---|
-| WC (slow) | 1407.1 | 73.8 | 6012.5 | 69.7 | 1621.1 | 1891.4 |
-| BC (fast) | 1456.0 | 36.7 | 6007.0 | 30.5 | 1823.1 | 1951.3 |
+| WC (slow) | 1279.6 | 45.5 | 5437.2 | 37.4 | 1591.5 | 1895.0 |
+| BC (fast) | 1342.4 | 7.2 | 5706.8 | 2.7 | 1806.7 | 1952.6 |
 
 2495 cells after synthesis. No path fails, so no RTL change was needed for
-timing. The stall counter's compare is already registered (`expired`), and
+timing; the hold margin at BC is thin before clock-tree synthesis and hold
+repair, which `make pnr` will have to show. The stall counter's compare is already registered (`expired`), and
 the override's path to tdo_oe is bounded on its own in the SDC: the tester's
 tck-relative output delay on tdo_oe does not apply to a clk_sys path.
 
