@@ -162,3 +162,19 @@ A line each: what is missing or limited, and why.
   that pass through Pause are compared by kind, not by bits.
 - The guard's record-slot overflow is reached in `top-events` only; the soak
   produces no guard drops.
+- trst_n while tck runs: the event FIFO's write side is not reset by trst_n
+  (both sides of a Gray FIFO must reset together), so a trst_n edge inside
+  the setup or hold window of a tck rising edge can corrupt the write pointer
+  or one record until the next rst_sys. The specification requires trst_n to
+  change with tms timing while tck runs (the SDC times it so); the pins are
+  not affected. No test drives a violating trst_n edge.
+- The pad mux may glitch a pin for a gate delay when its select changes
+  between equal inputs (specification, Integration requirements); no
+  hazard-free cell is mapped.
+- The guard's state and override are single flops: an upset is not detected.
+- In two-state simulation a reset flop that powers up already 1 sees no
+  asserting edge; the top-level harnesses therefore clock tck under reset at
+  power-up. Power-up with tck stopped is left to the gate-level reset-from-X
+  run of `make pnr`.
+- The flow settings do not yet keep synchronizer flops together or away from
+  optimization; that belongs with `make pnr`.
