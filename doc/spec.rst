@@ -568,8 +568,9 @@ type  name        source     tag           value
 Event FIFO
 ----------
 
-4 entries of 32 bits in ``vox_scan_regfile``; 3-bit binary and Gray pointers
-on each side; each Gray bit crosses through its own ``sync_bit``. Full (TCK
+4 entries of 32 bits in ``vox_scan_regfile``; a 3-bit Gray write pointer
+(its binary form decoded from it, so that one increment changes one flop) and
+3-bit binary and Gray read pointers; each Gray bit crosses through its own ``sync_bit``. Full (TCK
 side): write Gray = read Gray synchronized with the two top bits inverted.
 Empty (clk_sys side): read Gray = write Gray synchronized. Storage is read
 combinationally on the clk_sys side only at an address whose write the
@@ -643,8 +644,9 @@ Integration requirements
   (driven from the tck falling edge, as the SDC constrains it), and release it
   with tms = 1. The event FIFO's write side is not reset by trst_n, so a
   trst_n edge inside the setup or hold window of a tck rising edge can
-  corrupt the FIFO's write pointer or a record until the next rst_sys; the
-  pins are not affected. With tms = 1 at release, a release near an edge
+  corrupt the content of the one record written at that edge; the write
+  pointer is held in Gray code only and ends at its old or new value, and
+  the pins are not affected. With tms = 1 at release, a release near an edge
   leaves the TAP in Test-Logic-Reset whichever way the edge resolves.
 * The pad mux is combinational. When a select changes (EXTEST update,
   Test-Logic-Reset entry, trip) between two data inputs that are equal, a pin

@@ -1,6 +1,6 @@
 // Event FIFO: 4 x 32-bit asynchronous FIFO from the TCK domain (write) to
-// clk_sys (read). Binary and Gray pointers on each side; each Gray bit crosses
-// in its own synchronizer. The write side has no ready: TCK cannot wait.
+// clk_sys (read). A Gray write pointer, binary and Gray read pointers; each
+// Gray bit crosses in its own synchronizer. The write side has no ready.
 
 module vox_scan_evt_fifo (
     input  wire        tck,
@@ -34,10 +34,15 @@ module vox_scan_evt_fifo (
   // stopped while rst_sys is asserted, and both sides of a Gray FIFO must be
   // reset together or the pointer relation breaks. wr_rst is released on tck
   // by the reset synchronizer, so the release is an ordinary synchronous edge.
-  reg [PTR_WIDTH-1:0] wr_bin_reg;
-  reg [PTR_WIDTH-1:0] wr_bin_next;
+  // The write pointer is held in Gray code only: one increment changes one
+  // flop, so a write strobe that moves inside a tck edge's setup window (a
+  // trst_n edge the specification forbids while tck runs) leaves the pointer
+  // at the old or the new value, never split. The binary form is decoded.
   reg [PTR_WIDTH-1:0] wr_gray_reg;
   reg [PTR_WIDTH-1:0] wr_gray_next;
+  reg [PTR_WIDTH-1:0] wr_bin;
+  reg [PTR_WIDTH-1:0] wr_bin_inc;
+  reg [PTR_WIDTH-1:0] wr_gray_flip;
   wire [PTR_WIDTH-1:0] rd_gray_synced;
 
   // Read side (clk_sys), reset synchronously by rst_sys.
@@ -85,20 +90,24 @@ module vox_scan_evt_fifo (
     end
   endgenerate
 
+  // Gray to binary: each binary bit is the XOR of the Gray bits at and above
+  // it. The bit an increment flips depends on the pointer alone; the strobe
+  // only gates it.
+  integer bit_pos;
   always @(*) begin
-    wr_bin_next = wr_bin_reg;
-    if (wr_accept) begin
-      wr_bin_next = wr_bin_reg + PTR_ONE;
+    wr_bin[PTR_WIDTH-1] = wr_gray_reg[PTR_WIDTH-1];
+    for (bit_pos = PTR_WIDTH - 2; bit_pos >= 0; bit_pos = bit_pos - 1) begin
+      wr_bin[bit_pos] = wr_bin[bit_pos+1] ^ wr_gray_reg[bit_pos];
     end
-    wr_gray_next = wr_bin_next ^ (wr_bin_next >> 1);
+    wr_bin_inc   = wr_bin + PTR_ONE;
+    wr_gray_flip = wr_gray_reg ^ (wr_bin_inc ^ (wr_bin_inc >> 1));
+    wr_gray_next = wr_gray_reg ^ (wr_gray_flip & {PTR_WIDTH{wr_accept}});
   end
 
   always @(posedge tck or posedge wr_rst) begin
     if (wr_rst) begin
-      wr_bin_reg  <= {PTR_WIDTH{1'b0}};
       wr_gray_reg <= {PTR_WIDTH{1'b0}};
     end else begin
-      wr_bin_reg  <= wr_bin_next;
       wr_gray_reg <= wr_gray_next;
     end
   end
@@ -135,7 +144,7 @@ module vox_scan_evt_fifo (
   ) u_storage (
       .wclk (tck),
       .we   (wr_accept),
-      .waddr(wr_bin_reg[ADDR_WIDTH-1:0]),
+      .waddr(wr_bin[ADDR_WIDTH-1:0]),
       .wdata(s_wr_data),
       .raddr(rd_bin_reg[ADDR_WIDTH-1:0]),
       .rdata(m_rd_data)

@@ -13,7 +13,7 @@ module vox_scan_evt_fifo_chk (
     input logic        m_rd_valid,
     input logic        m_rd_ready,
     input logic [31:0] m_rd_data,
-    input logic [ 2:0] wr_bin_reg,
+    input logic [ 2:0] wr_bin,
     input logic [ 2:0] wr_gray_reg,
     input logic [ 2:0] rd_bin_reg,
     input logic [ 2:0] rd_gray_reg
@@ -28,7 +28,7 @@ module vox_scan_evt_fifo_chk (
   // wr_rst (its rising edge, or a tck edge with wr_rst high).
   logic wr_rst_seen = 1'b0;
   // Entries actually held, from the real (not synchronized) pointers.
-  wire [2:0] occupancy = wr_bin_reg - rd_bin_reg;
+  wire [2:0] occupancy = wr_bin - rd_bin_reg;
   wire wr_side_running = wr_rst_seen && !wr_rst;
   wire both_sides_reset_done = wr_side_running && !rst_sys && !rst_sys_prev;
 
@@ -48,8 +48,8 @@ module vox_scan_evt_fifo_chk (
   else $error("evt_fifo: read Gray pointer %b -> %b", $past(rd_gray_reg), rd_gray_reg);
 
   a_wr_gray_matches_bin :
-  assert property (@(posedge tck) disable iff (!wr_side_running) wr_gray_reg == (wr_bin_reg ^ (wr_bin_reg >> 1)))
-  else $error("evt_fifo: write Gray %b does not encode binary %b", wr_gray_reg, wr_bin_reg);
+  assert property (@(posedge tck) disable iff (!wr_side_running) wr_gray_reg == (wr_bin ^ (wr_bin >> 1)))
+  else $error("evt_fifo: write Gray %b does not encode binary %b", wr_gray_reg, wr_bin);
 
   a_rd_gray_matches_bin :
   assert property (@(posedge clk_sys) disable iff (rst_sys || rst_sys_prev)
@@ -65,7 +65,7 @@ module vox_scan_evt_fifo_chk (
   a_no_read_when_empty :
   assert property (@(posedge clk_sys) disable iff (!both_sides_reset_done)
       m_rd_valid |-> occupancy != 0)
-  else $error("evt_fifo: m_rd_valid with the FIFO empty (wr=%0d rd=%0d)", wr_bin_reg, rd_bin_reg);
+  else $error("evt_fifo: m_rd_valid with the FIFO empty (wr=%0d rd=%0d)", wr_bin, rd_bin_reg);
 
   // Full must be flagged before the writer laps the reader.
   a_full_when_depth :
@@ -75,12 +75,11 @@ module vox_scan_evt_fifo_chk (
 
   a_occupancy_tck :
   assert property (@(posedge tck) disable iff (!both_sides_reset_done) occupancy <= DEPTH)
-  else $error("evt_fifo: occupancy %0d at tck (wr=%0d rd=%0d)", occupancy, wr_bin_reg, rd_bin_reg);
+  else $error("evt_fifo: occupancy %0d at tck (wr=%0d rd=%0d)", occupancy, wr_bin, rd_bin_reg);
 
   a_occupancy_sys :
   assert property (@(posedge clk_sys) disable iff (!both_sides_reset_done) occupancy <= DEPTH)
-  else
-    $error("evt_fifo: occupancy %0d at clk_sys (wr=%0d rd=%0d)", occupancy, wr_bin_reg, rd_bin_reg);
+  else $error("evt_fifo: occupancy %0d at clk_sys (wr=%0d rd=%0d)", occupancy, wr_bin, rd_bin_reg);
 
   // The read pointer moves only on a handshake.
   a_rd_moves_on_handshake :

@@ -164,10 +164,12 @@ A line each: what is missing or limited, and why.
   produces no guard drops.
 - trst_n while tck runs: the event FIFO's write side is not reset by trst_n
   (both sides of a Gray FIFO must reset together), so a trst_n edge inside
-  the setup or hold window of a tck rising edge can corrupt the write pointer
-  or one record until the next rst_sys. The specification requires trst_n to
-  change with tms timing while tck runs (the SDC times it so); the pins are
-  not affected. No test drives a violating trst_n edge.
+  the setup or hold window of a tck rising edge can corrupt the content of
+  the one record written at that edge (its type too). The write pointer is
+  kept in Gray code only so that it cannot split. The specification requires
+  trst_n to change with tms timing while tck runs (the SDC times it so); the
+  pins are not affected. No test drives a violating trst_n edge: two-state
+  simulation cannot show it.
 - The pad mux may glitch a pin for a gate delay when its select changes
   between equal inputs (specification, Integration requirements); no
   hazard-free cell is mapped.
