@@ -9,7 +9,7 @@ DEFS := rtl/vox_scan_defs.vh
 
 # Simulation: assertions on, random initial state (seeded per run by
 # run_seeds.sh). Lint warnings are the lint target's job, not the simulator's.
-VSIM_FLAGS := --binary --timing --assert -j 0 -Irtl \
+VSIM_FLAGS := --binary --timing --assert -j 0 -Irtl -Itests/unit/common \
 	--x-initial unique --x-assign unique -Wno-lint -Wno-style \
 	-CFLAGS -O1
 
