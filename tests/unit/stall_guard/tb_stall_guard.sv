@@ -1,8 +1,8 @@
 // Unit test of vox_scan_stall_guard against a cycle model written from the
-// specification's Stall guard section: trip and no-trip bounds over many
-// synchronizer phases and setup-window resolutions, TCK faster than allowed,
-// release only through Test-Logic-Reset, system reset in every guard state,
-// cfg_lock, and the TRIP/RELEASE record slots.
+// specification's Stall guard section: trip and no-trip bounds over synchronizer
+// phases, fast TCK, release only through Test-Logic-Reset, system reset in every
+// state, ownership loss around the expiry cycle, cfg_lock, and the record slots
+// including a record born in the cycle its slot is handed over.
 
 module tb_stall_guard;
   `include "vox_scan_defs.vh"
@@ -34,12 +34,18 @@ module tb_stall_guard;
   localparam longint ALIAS_MIN_PERIOD_PS = 700;
   localparam longint ALIAS_MAX_PERIOD_PS = 9700;
   localparam int ALIAS_RUNS = 24;
-  // Level changes of tap_tlr and trst_n are kept out of this window around the
-  // threshold (in cycles after the last rising edge): there an expiring count
-  // and a falling owned level meet in one cycle, whose priority the
-  // specification does not state.
-  localparam int AMBIGUOUS_BELOW = 6;
-  localparam int AMBIGUOUS_ABOVE = 8;
+  // Ownership-loss cases: the synchronized owned level falls this many cycles
+  // before or after the edge at which the expired count would trip.
+  localparam int LOSS_OFFSET_MIN = -2;
+  localparam int LOSS_OFFSET_MAX = 2;
+  // Random ownership loss is seen by the guard this many cycles before or
+  // after the edge at which a stall since the last rising edge would trip.
+  localparam int LOSS_WINDOW_BELOW = 3;
+  localparam int LOSS_WINDOW_ABOVE = 3;
+  localparam int LOSS_BY_EXTEST = 0;
+  localparam int LOSS_BY_TMS = 1;
+  localparam int LOSS_BY_TRST = 2;
+  localparam int LOSS_KINDS = 3;
   localparam int PHASE_BINS = 16;
   localparam int RANDOM_STEPS = 1500;
   localparam int RANDOM_THRESHOLD_MAX = 160;
@@ -50,6 +56,9 @@ module tb_stall_guard;
   localparam int READY_ALWAYS = 0;
   localparam int READY_NEVER = 1;
   localparam int READY_RANDOM = 2;
+  // Ready only in the cycle at which a record of the wanted type is born,
+  // then never: the slot handover case.
+  localparam int READY_AT_BIRTH = 3;
 
   // ------------------------------------------------------------------ DUT
   logic clk_sys = 1'b0;
@@ -132,7 +141,7 @@ module tb_stall_guard;
   logic m_trip_older = 1'b0;
   logic m_lost_flag = 1'b0;
 
-  // Coverage and ambiguity counters.
+  // Coverage counters.
   int cov_drops = 0;
   int cov_lost_records = 0;
   int cov_release_older = 0;
@@ -140,8 +149,14 @@ module tb_stall_guard;
   int cov_trip_stall = 0;
   int cov_trip_sysreset = 0;
   int cov_release = 0;
-  int ambiguous_priority = 0;
-  int slot_collisions = 0;
+  // ARMED cycles where the expired flag and the loss of ownership meet; the
+  // loss wins (specification, Stall guard).
+  int cov_loss_at_expiry = 0;
+  int cov_loss_at_expiry_random = 0;
+  logic in_random_phase = 1'b0;
+  // Records pushed into a slot that is handed over in the same cycle.
+  int cov_handover_trip = 0;
+  int cov_handover_release = 0;
   int unpredictable = 0;
 
   typedef struct packed {
@@ -181,13 +196,14 @@ module tb_stall_guard;
         end
         GUARD_IDLE: decision.state = owned ? GUARD_ARMED : GUARD_IDLE;
         GUARD_ARMED: begin
-          if (m_expired) begin
+          // Loss of ownership is checked before expiry.
+          if (!owned) begin
+            decision.state = GUARD_IDLE;
+          end else if (m_expired) begin
             decision.state = GUARD_TRIPPED;
             decision.push = 1'b1;
             decision.push_trip = 1'b1;
             decision.cause = TRIP_CAUSE_STALL;
-          end else if (!owned) begin
-            decision.state = GUARD_IDLE;
           end else begin
             decision.state = GUARD_ARMED;
           end
@@ -253,7 +269,10 @@ module tb_stall_guard;
     reliable_pulse = pulse && !m_prev_rst;
     if (!rst && m_valid && m_state == GUARD_ARMED) begin
       if (!m_expired_known) unpredictable++;
-      if (m_expired && !model_owned()) ambiguous_priority++;
+      if (m_expired && !model_owned()) begin
+        cov_loss_at_expiry++;
+        if (in_random_phase) cov_loss_at_expiry_random++;
+      end
     end
     if (rst && m_valid) cov_reset_in_state[m_state]++;
     if (!rst && decision.push) begin
@@ -294,7 +313,7 @@ module tb_stall_guard;
           m_lost_flag = 1'b1;
           cov_drops++;
         end else begin
-          if (m_trip_full) slot_collisions++;
+          if (m_trip_full) cov_handover_trip++;
           trip_full_next = 1'b1;
           m_trip_lost = m_lost_flag;
           if (m_lost_flag) cov_lost_records++;
@@ -307,7 +326,7 @@ module tb_stall_guard;
           m_lost_flag = 1'b1;
           cov_drops++;
         end else begin
-          if (m_rel_full) slot_collisions++;
+          if (m_rel_full) cov_handover_release++;
           rel_full_next = 1'b1;
           m_rel_lost = m_lost_flag;
           if (m_lost_flag) cov_lost_records++;
@@ -344,6 +363,8 @@ module tb_stall_guard;
   // ------------------------------------------------------------------ compare and clk_sys drivers
   int rst_request = 0;
   int ready_mode = READY_ALWAYS;
+  logic birth_want_trip = 1'b0;
+  int birth_ready_cycles = 0;
   logic dut_override_prev = 1'b0;
   int dut_override_rises = 0;
   longint dut_override_rise_ps = 0;
@@ -407,15 +428,19 @@ module tb_stall_guard;
     case (ready_mode)
       READY_ALWAYS: m_rec_ready = 1'b1;
       READY_NEVER: m_rec_ready = 1'b0;
+      READY_AT_BIRTH: begin
+        // The model's decision for the coming edge says whether a record is
+        // born at it.
+        decision = guard_decide(rst_sys);
+        m_rec_ready = 1'b0;
+        if (m_valid && !rst_sys && decision.push && decision.push_trip == birth_want_trip) begin
+          m_rec_ready = 1'b1;
+          ready_mode  = READY_NEVER;
+          birth_ready_cycles++;
+        end
+      end
       default: m_rec_ready = ($urandom_range(0, 2) != 0);
     endcase
-    // A record that arrives in the cycle its own slot is being emptied is a
-    // case the specification does not decide; hold the sink off for it.
-    decision = guard_decide(rst_sys);
-    if (m_valid && !rst_sys && decision.push) begin
-      if (decision.push_trip && m_trip_full && model_head_is_trip()) m_rec_ready = 1'b0;
-      if (!decision.push_trip && m_rel_full && !model_head_is_trip()) m_rec_ready = 1'b0;
-    end
     if (m_rec_valid === 1'b1 && m_rec_ready) got_records.push_back(m_rec_data);
   end
 
@@ -444,17 +469,6 @@ module tb_stall_guard;
 
   function automatic longint rand_period();
     return longint'($urandom_range(int'(TCK_MIN_PERIOD_PS), int'(TCK_MAX_PERIOD_PS)));
-  endfunction
-
-  // Keep a tap_tlr or trst_n level change out of the window around the
-  // threshold, measured from the last rising edge.
-  function automatic longint legal_level_time(input longint t);
-    longint low_edge;
-    longint high_edge;
-    low_edge  = last_rise_ps + (longint'(stall_threshold) - AMBIGUOUS_BELOW) * CLK_PERIOD_PS;
-    high_edge = last_rise_ps + (longint'(stall_threshold) + AMBIGUOUS_ABOVE) * CLK_PERIOD_PS;
-    if (t > low_edge && t < high_edge) return high_edge;
-    return t;
   endfunction
 
   task automatic do_rise(input logic late_toggle);
@@ -504,7 +518,6 @@ module tb_stall_guard;
     t_rise = last_rise_ps + gap_ps;
     if (t_rise <= $time + 2) t_rise = $time + 2;
     t_rise = off_clk_edge(t_rise);
-    if (pend_tlr_valid) t_rise = off_clk_edge(legal_level_time(t_rise));
     if (tck) begin
       t_fall = last_rise_ps + (gap_ps * longint'($urandom_range(30, 70))) / 100;
       if (pend_ext_valid && t_fall < last_rise_ps + EXTEST_EDGE_MIN_HIGH_PS)
@@ -575,9 +588,11 @@ module tb_stall_guard;
   // trst_n low: tap_tlr set, activity toggle and decode cleared at once,
   // whatever TCK is doing.
   task automatic trst_async();
-    longint t_event;
-    t_event = off_clk_edge(legal_level_time($time + longint'($urandom_range(1, 2499))));
-    wait_until(t_event);
+    trst_at($time + longint'($urandom_range(1, 2499)));
+  endtask
+
+  task automatic trst_at(input longint t_event);
+    wait_until(off_clk_edge(t_event));
     tap_tlr = 1'b1;
     tck_activity = 1'b0;
     instr_extest = 1'b0;
@@ -1091,6 +1106,381 @@ module tb_stall_guard;
     expect_record(EVT_RELEASE, 1'b0, 20'd0, "clear release");
   endtask
 
+  // ------------------------------------------------------------------ slot handover
+  // One handshake: ready high for exactly one clk_sys cycle.
+  task automatic pop_one();
+    @(posedge clk_sys);
+    ready_mode = READY_ALWAYS;
+    @(posedge clk_sys);
+    ready_mode = READY_NEVER;
+  endtask
+
+  // Ready only in the cycle at which the next record of the given type is
+  // born, so the record offered in that cycle is taken at that edge.
+  task automatic ready_at_next_birth(input logic want_trip);
+    @(posedge clk_sys);
+    birth_want_trip = want_trip;
+    ready_mode = READY_AT_BIRTH;
+  endtask
+
+  task automatic expect_birth_handshake(input int ready_before, input string what);
+    if (birth_ready_cycles != ready_before + 1)
+      fail($sformatf("%s: the record was not born while a record was offered", what));
+    @(posedge clk_sys);
+    ready_mode = READY_NEVER;
+  endtask
+
+  // The record offered while the sink holds ready low.
+  task automatic expect_head(input logic [3:0] rec_type, input logic lost, input logic [19:0] value,
+                             input string what);
+    logic [31:0] expected;
+    expected = make_record(rec_type, lost, value);
+    wait_cycles(2);
+    if (m_rec_valid !== 1'b1 || m_rec_data !== expected)
+      fail($sformatf(
+           "%s: offered valid=%b data=%08h, expected %08h", what, m_rec_valid, m_rec_data, expected
+           ));
+  endtask
+
+  task automatic sink_never();
+    @(posedge clk_sys);
+    ready_mode = READY_NEVER;
+  endtask
+
+  task automatic sink_always();
+    @(posedge clk_sys);
+    ready_mode = READY_ALWAYS;
+  endtask
+
+  // Specification, Trip and release records: a slot whose record evt_arb
+  // takes in a cycle is free for a new record in that same cycle; a record
+  // whose own slot stays full is dropped even if the other slot is taken.
+  task automatic handover_scenarios();
+    int ready_before;
+    disarm_to_idle();
+    set_threshold(STALL_MIN_THRESHOLD);
+    wait_cycles(4);
+    got_records.delete();
+
+    // TRIP born as the older TRIP is taken, RELEASE slot occupied.
+    sink_never();
+    stall_trip_quick("handover trip/occupied: trip 1");
+    release_quick();
+    ready_before = birth_ready_cycles;
+    ready_at_next_birth(1'b1);
+    stall_trip_quick("handover trip/occupied: trip 2");
+    expect_birth_handshake(ready_before, "handover trip/occupied");
+    expect_record(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover trip/occupied: TRIP 1 at the birth");
+    expect_no_record("handover trip/occupied: one record taken");
+    expect_head(EVT_RELEASE, 1'b0, 20'd0, "handover trip/occupied: RELEASE 1 now older");
+    sink_always();
+    expect_record(EVT_RELEASE, 1'b0, 20'd0, "handover trip/occupied: RELEASE 1");
+    expect_record(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover trip/occupied: TRIP 2");
+    release_quick();
+    expect_record(EVT_RELEASE, 1'b0, 20'd0, "handover trip/occupied: RELEASE 2");
+    expect_no_record("handover trip/occupied");
+
+    // TRIP born as the only pending TRIP is taken, RELEASE slot empty; a
+    // RELEASE dropped before it leaves lost = 1 for it.
+    sink_never();
+    stall_trip_quick("handover trip/empty: trip 1");
+    release_quick();
+    pop_one();
+    stall_trip_quick("handover trip/empty: trip 2");
+    release_quick();
+    pop_one();
+    ready_before = birth_ready_cycles;
+    ready_at_next_birth(1'b1);
+    stall_trip_quick("handover trip/empty: trip 3");
+    expect_birth_handshake(ready_before, "handover trip/empty");
+    expect_record(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover trip/empty: TRIP 1");
+    expect_record(EVT_RELEASE, 1'b0, 20'd0, "handover trip/empty: RELEASE 1");
+    expect_record(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover trip/empty: TRIP 2 at the birth");
+    expect_no_record("handover trip/empty: dropped RELEASE 2 came out");
+    expect_head(EVT_TRIP, 1'b1, TRIP_CAUSE_STALL, "handover trip/empty: TRIP 3 carries lost");
+    sink_always();
+    expect_record(EVT_TRIP, 1'b1, TRIP_CAUSE_STALL, "handover trip/empty: TRIP 3");
+    release_quick();
+    expect_record(EVT_RELEASE, 1'b0, 20'd0, "handover trip/empty: lost cleared");
+    expect_no_record("handover trip/empty");
+
+    // TRIP born while the older RELEASE is taken: its own slot stays full,
+    // so it is dropped.
+    sink_never();
+    stall_trip_quick("handover trip/other: trip 1");
+    release_quick();
+    pop_one();
+    stall_trip_quick("handover trip/other: trip 2");
+    release_quick();
+    ready_before = birth_ready_cycles;
+    ready_at_next_birth(1'b1);
+    stall_trip_quick("handover trip/other: trip 3 (dropped)");
+    expect_birth_handshake(ready_before, "handover trip/other");
+    expect_record(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover trip/other: TRIP 1");
+    expect_record(EVT_RELEASE, 1'b0, 20'd0, "handover trip/other: RELEASE 1 at the birth");
+    expect_no_record("handover trip/other: one record taken at the birth");
+    expect_head(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover trip/other: TRIP 2 still pending");
+    sink_always();
+    expect_record(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover trip/other: TRIP 2");
+    wait_cycles(4);
+    expect_no_record("handover trip/other: dropped TRIP 3 came out");
+    release_quick();
+    expect_record(EVT_RELEASE, 1'b1, 20'd0, "handover trip/other: RELEASE after drops has lost");
+    expect_no_record("handover trip/other");
+
+    // RELEASE born as the older RELEASE is taken, TRIP slot occupied.
+    sink_never();
+    stall_trip_quick("handover release/occupied: trip 1");
+    release_quick();
+    pop_one();
+    stall_trip_quick("handover release/occupied: trip 2");
+    ready_before = birth_ready_cycles;
+    ready_at_next_birth(1'b0);
+    release_quick();
+    expect_birth_handshake(ready_before, "handover release/occupied");
+    expect_record(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover release/occupied: TRIP 1");
+    expect_record(EVT_RELEASE, 1'b0, 20'd0, "handover release/occupied: RELEASE 1 at the birth");
+    expect_no_record("handover release/occupied: one record taken at the birth");
+    expect_head(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover release/occupied: TRIP 2 now older");
+    sink_always();
+    expect_record(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover release/occupied: TRIP 2");
+    expect_record(EVT_RELEASE, 1'b0, 20'd0, "handover release/occupied: RELEASE 2");
+    expect_no_record("handover release/occupied");
+
+    // RELEASE born as the only pending RELEASE is taken, TRIP slot empty; a
+    // TRIP dropped before it leaves lost = 1 for it.
+    sink_never();
+    stall_trip_quick("handover release/empty: trip 1");
+    release_quick();
+    stall_trip_quick("handover release/empty: trip 2 (dropped)");
+    pop_one();
+    ready_before = birth_ready_cycles;
+    ready_at_next_birth(1'b0);
+    release_quick();
+    expect_birth_handshake(ready_before, "handover release/empty");
+    expect_record(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover release/empty: TRIP 1");
+    expect_record(EVT_RELEASE, 1'b0, 20'd0, "handover release/empty: RELEASE 1 at the birth");
+    expect_no_record("handover release/empty: dropped TRIP 2 came out");
+    expect_head(EVT_RELEASE, 1'b1, 20'd0, "handover release/empty: RELEASE 2 carries lost");
+    sink_always();
+    expect_record(EVT_RELEASE, 1'b1, 20'd0, "handover release/empty: RELEASE 2");
+    stall_trip_quick("handover release/empty: trip 3");
+    expect_record(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover release/empty: lost cleared");
+    release_quick();
+    expect_record(EVT_RELEASE, 1'b0, 20'd0, "handover release/empty: last RELEASE");
+    expect_no_record("handover release/empty");
+
+    // RELEASE born while the older TRIP is taken: dropped.
+    sink_never();
+    stall_trip_quick("handover release/other: trip 1");
+    release_quick();
+    stall_trip_quick("handover release/other: trip 2 (dropped)");
+    ready_before = birth_ready_cycles;
+    ready_at_next_birth(1'b0);
+    release_quick();
+    expect_birth_handshake(ready_before, "handover release/other");
+    expect_record(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, "handover release/other: TRIP 1 at the birth");
+    expect_no_record("handover release/other: one record taken at the birth");
+    expect_head(EVT_RELEASE, 1'b0, 20'd0, "handover release/other: RELEASE 1 still pending");
+    sink_always();
+    expect_record(EVT_RELEASE, 1'b0, 20'd0, "handover release/other: RELEASE 1");
+    wait_cycles(4);
+    expect_no_record("handover release/other: dropped RELEASE 2 came out");
+    stall_trip_quick("handover release/other: trip 3");
+    expect_record(EVT_TRIP, 1'b1, TRIP_CAUSE_STALL, "handover release/other: TRIP after drops");
+    release_quick();
+    expect_record(EVT_RELEASE, 1'b0, 20'd0, "handover release/other: last RELEASE");
+    expect_no_record("handover release/other");
+  endtask
+
+  // ------------------------------------------------------------------ ownership loss at expiry
+  int loss_cases = 0;
+  int loss_cases_late = 0;
+
+  function automatic string loss_name(input int kind);
+    case (kind)
+      LOSS_BY_EXTEST: return "EXTEST falling";
+      LOSS_BY_TMS: return "tap_tlr rising by TMS";
+      default: return "tap_tlr rising by trst_n";
+    endcase
+  endfunction
+
+  // Ownership ends: the decode falls on a falling edge with TCK high since
+  // the last rising edge, tap_tlr rises on a rising edge (toggling the
+  // activity flop), or trst_n sets tap_tlr and clears the others at once.
+  task automatic lose_ownership(input int kind, input longint t_change);
+    case (kind)
+      LOSS_BY_EXTEST: begin
+        wait_until(off_clk_edge(t_change));
+        pend_ext_valid = 1'b1;
+        pend_ext_value = 1'b0;
+        do_fall();
+      end
+      LOSS_BY_TMS: begin
+        pend_tlr_valid = 1'b1;
+        pend_tlr_value = 1'b1;
+        tck_rise_after(t_change - last_rise_ps);
+      end
+      default: trst_at(t_change);
+    endcase
+  endtask
+
+  // From ARMED: a last rising edge t0 at a chosen phase (its toggle taken by
+  // the first synchronizer flop at e1, or one edge later with late set), then
+  // ownership lost so that the synchronized owned level is low at the edge
+  // offset cycles from S + T, where the expired count trips (Latency budget).
+  // Stall guard: in ARMED loss of ownership is checked before expiry, so the
+  // guard trips at S + T only if ownership is lost after that edge.
+  task automatic loss_case(input int kind, input int offset, input logic late, input string what);
+    localparam int SAMPLES_BEFORE = 3;
+    localparam int SAMPLES_AFTER = 4;
+    localparam int SAMPLES = SAMPLES_BEFORE + SAMPLES_AFTER + 1;
+    longint t0;
+    longint edge_base;
+    longint trip_edge;
+    longint decide_edge;
+    longint t_change;
+    int phase_ps;
+    int late_before;
+    int rises_before;
+    int at_expiry_before;
+    int unsigned threshold;
+    logic expect_trip;
+    logic expect_override;
+    logic expect_lock;
+    logic [SAMPLES-1:0] seen_override;
+    logic [SAMPLES-1:0] seen_tripped;
+    logic [SAMPLES-1:0] seen_lock;
+    threshold = stall_threshold;
+    if (m_state != GUARD_ARMED) arm();
+    tck_run($urandom_range(2, 6));
+    if (m_state != GUARD_ARMED) fail($sformatf("TB: %s started in %s", what, state_name(m_state)));
+    phase_ps = late ? setup_window_phase() : $urandom_range(1, int'(CLK_PERIOD_PS) - 1);
+    t0 = last_rise_ps + TCK_MIN_PERIOD_PS + longint'($urandom_range(0, 4)) * CLK_PERIOD_PS;
+    if (t0 < $time + 2) t0 = $time + 2;
+    edge_base = t0 - ((t0 - CLK_HALF_PS) % CLK_PERIOD_PS);
+    t0 = edge_base + phase_ps;
+    if (t0 < last_rise_ps + TCK_MIN_PERIOD_PS || t0 <= $time + 1) t0 = t0 + CLK_PERIOD_PS;
+    late_before = late_toggles;
+    late_next_rise = late;
+    tck_rise_after(t0 - last_rise_ps);
+    if (late && late_toggles == late_before)
+      fail($sformatf("TB: %s: phase %0d is outside the setup window", what, phase_ps));
+    t0 = last_rise_ps;
+    // S = e1 + 1, or e1 + 2 when the toggle is taken one edge late; the
+    // expired count trips at S + T.
+    trip_edge = next_clk_edge(t0) + (longint'(late ? 2 : 1) + longint'(threshold)) * CLK_PERIOD_PS;
+    decide_edge = trip_edge + longint'(offset) * CLK_PERIOD_PS;
+    // The first synchronizer flop takes the change two edges before the
+    // decision sees it; keep the change clear of either edge's setup window.
+    t_change = decide_edge - 2 * CLK_PERIOD_PS -
+        longint'($urandom_range(int'(SETUP_WINDOW_PS) + 1, int'(CLK_PERIOD_PS - SETUP_WINDOW_PS)));
+    expect_trip = (offset > 0);
+    rises_before = dut_override_rises;
+    at_expiry_before = cov_loss_at_expiry;
+    fork
+      begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          wait_until(trip_edge + longint'(j - SAMPLES_BEFORE) * CLK_PERIOD_PS + CLK_HALF_PS);
+          seen_override[j] = guard_override;
+          seen_tripped[j]  = guard_tripped;
+          seen_lock[j]     = cfg_lock;
+        end
+      end
+      lose_ownership(kind, t_change);
+    join
+    for (int j = 0; j < SAMPLES; j++) begin
+      // Edge j - SAMPLES_BEFORE cycles from S + T.
+      if (!expect_trip) expect_override = 1'b0;
+      else if (kind == LOSS_BY_EXTEST) expect_override = (j >= SAMPLES_BEFORE);
+      else expect_override = (j >= SAMPLES_BEFORE) && (j < SAMPLES_BEFORE + offset);
+      // cfg_lock = owned or state != IDLE: low once the guard is IDLE with
+      // the pins no longer owned.
+      if (expect_trip && kind == LOSS_BY_EXTEST) expect_lock = 1'b1;
+      else expect_lock = (j < SAMPLES_BEFORE + offset);
+      if (seen_override[j] !== expect_override || seen_tripped[j] !== expect_override)
+        fail($sformatf(
+             "%s: at S+T%s%0d override=%b tripped=%b, expected %b",
+             what,
+             j < SAMPLES_BEFORE ? "-" : "+",
+             j < SAMPLES_BEFORE ? SAMPLES_BEFORE - j : j - SAMPLES_BEFORE,
+             seen_override[j],
+             seen_tripped[j],
+             expect_override
+             ));
+      if (seen_lock[j] !== expect_lock)
+        fail($sformatf(
+             "%s: at S+T%s%0d cfg_lock=%b, expected %b",
+             what,
+             j < SAMPLES_BEFORE ? "-" : "+",
+             j < SAMPLES_BEFORE ? SAMPLES_BEFORE - j : j - SAMPLES_BEFORE,
+             seen_lock[j],
+             expect_lock
+             ));
+    end
+    if ((offset == 0) != (cov_loss_at_expiry != at_expiry_before))
+      fail($sformatf(
+           "TB: %s: the model saw the loss and the expiry together %0d times",
+           what,
+           cov_loss_at_expiry - at_expiry_before
+           ));
+    wait_cycles(6);
+    if (!expect_trip) begin
+      if (dut_override_rises != rises_before)
+        fail($sformatf("%s: tripped although ownership was lost in or before the trip cycle", what
+             ));
+      expect_no_record(what);
+    end else begin
+      if (dut_override_rises != rises_before + 1)
+        fail($sformatf("%s: override rose %0d times", what, dut_override_rises - rises_before));
+      else if (dut_override_rise_ps != trip_edge)
+        fail($sformatf("%s: trip %0d ps from S + T", what, dut_override_rise_ps - trip_edge));
+      expect_record(EVT_TRIP, 1'b0, TRIP_CAUSE_STALL, {what, " TRIP"});
+      if (kind == LOSS_BY_EXTEST) begin
+        // Only Test-Logic-Reset releases.
+        if (guard_override !== 1'b1) fail($sformatf("%s: released without Test-Logic-Reset", what));
+        enter_tlr();
+        wait_cycles(6);
+      end
+      expect_record(EVT_RELEASE, 1'b0, 20'd0, {what, " RELEASE"});
+    end
+    if (tap_tlr) leave_tlr();
+    expect_no_record(what);
+    loss_cases++;
+    if (late) loss_cases_late++;
+  endtask
+
+  task automatic loss_scenarios();
+    int unsigned threshold;
+    logic late;
+    disarm_to_idle();
+    set_threshold(STALL_MIN_THRESHOLD);
+    wait_cycles(4);
+    got_records.delete();
+    for (int pass = 0; pass < 3; pass++) begin
+      if (pass == 2) begin
+        threshold = $urandom_range(int'(STALL_MIN_THRESHOLD) + 1, RANDOM_THRESHOLD_MAX);
+        disarm_to_idle();
+        set_threshold(threshold);
+      end
+      for (int kind = 0; kind < LOSS_KINDS; kind++) begin
+        for (int offset = LOSS_OFFSET_MIN; offset <= LOSS_OFFSET_MAX; offset++) begin
+          late = (pass == 1) || (pass == 2 && $urandom_range(0, 1) != 0);
+          loss_case(kind, offset, late, $sformatf(
+                    "loss T=%0d %s at S+T%s%0d%s",
+                    stall_threshold,
+                    loss_name(
+                        kind
+                    ),
+                    offset < 0 ? "-" : "+",
+                    offset < 0 ? -offset : offset,
+                    late ? " (late toggle)" : ""
+                    ));
+        end
+      end
+    end
+  endtask
+
   // ------------------------------------------------------------------ bad input: fast TCK
   // Outside f_tck <= f_clk_sys / 4 toggles may cancel inside the synchronizer,
   // which can only make the guard trip earlier (Latency budget, Aliasing): a
@@ -1156,6 +1546,10 @@ module tb_stall_guard;
   // ------------------------------------------------------------------ random operation
   task automatic random_operation(input int steps);
     int action;
+    int loss_kind;
+    int loss_offset;
+    longint t_loss;
+    in_random_phase = 1'b1;
     for (int step = 0; step < steps; step++) begin
       action = $urandom_range(0, 19);
       if (step % 100 == 0) begin
@@ -1172,8 +1566,8 @@ module tb_stall_guard;
           // Stop TCK high or low for a gap short of or past the threshold.
           if ($urandom_range(0, 1) != 0) tck_fall_after(rand_period() / 2);
           if ($urandom_range(0, 1) != 0)
-            wait_until(last_rise_ps + longint'($urandom_range(
-                       4, int'(stall_threshold) - AMBIGUOUS_BELOW)) * CLK_PERIOD_PS);
+            wait_until(last_rise_ps + longint'($urandom_range(4, int'(stall_threshold)
+                       )) * CLK_PERIOD_PS);
           else
             wait_until(last_rise_ps + (longint'(stall_threshold) + longint'($urandom_range(0, 40
                        ))) * CLK_PERIOD_PS + longint'($urandom_range(0, 2499)));
@@ -1194,6 +1588,26 @@ module tb_stall_guard;
             tck_rise_after((longint'(stall_threshold) - NO_TRIP_MARGIN) * CLK_PERIOD_PS);
           end
         end
+        15, 16: begin
+          // Ownership lost around the edge at which a stall since the last
+          // rising edge would trip (S + T with S = e1 + 1), with TCK stopped
+          // since: the model decides expiry against the loss.
+          if (m_state == GUARD_IDLE) begin
+            load_instr(1'b1);
+            tck_run(2);
+          end
+          loss_offset = $urandom_range(0, LOSS_WINDOW_BELOW + LOSS_WINDOW_ABOVE) -
+              LOSS_WINDOW_BELOW;
+          t_loss = next_clk_edge(last_rise_ps) +
+              (longint'(stall_threshold) - 1 + longint'(loss_offset)) * CLK_PERIOD_PS -
+              longint'($urandom_range(1, int'(CLK_PERIOD_PS) - 1));
+          if (t_loss <= $time + 1) t_loss = $time + 2;
+          loss_kind = $urandom_range(0, LOSS_KINDS - 1);
+          if (loss_kind == LOSS_BY_EXTEST && !(tck && instr_extest && !tap_tlr))
+            loss_kind = LOSS_BY_TRST;
+          if (loss_kind == LOSS_BY_TMS && tap_tlr) loss_kind = LOSS_BY_TRST;
+          lose_ownership(loss_kind, t_loss);
+        end
         default: tck_run($urandom_range(1, 3));
       endcase
       if (ready_mode == READY_NEVER && $urandom_range(0, 3) == 0) begin
@@ -1201,6 +1615,7 @@ module tb_stall_guard;
         ready_mode = READY_RANDOM;
       end
     end
+    in_random_phase = 1'b0;
     @(posedge clk_sys);
     ready_mode = READY_ALWAYS;
     wait_cycles(8);
@@ -1240,6 +1655,8 @@ module tb_stall_guard;
 
     reset_scenarios();
     record_scenarios();
+    handover_scenarios();
+    loss_scenarios();
     alias_scenarios();
 
     disarm_to_idle();
@@ -1288,6 +1705,10 @@ module tb_stall_guard;
         trips_measured, lat_fall_max, compared_cycles);
     $display("NOTE model: trip_stall=%0d trip_sysreset=%0d release=%0d drops=%0d release_older=%0d",
              cov_trip_stall, cov_trip_sysreset, cov_release, cov_drops, cov_release_older);
+    $display(
+        "NOTE loss_cases=%0d late=%0d loss_at_expiry=%0d random=%0d handover trip=%0d release=%0d",
+        loss_cases, loss_cases_late, cov_loss_at_expiry, cov_loss_at_expiry_random,
+        cov_handover_trip, cov_handover_release);
     $display("NOTE resets in INIT=%0d IDLE=%0d ARMED=%0d TRIPPED=%0d", cov_reset_in_state[0],
              cov_reset_in_state[1], cov_reset_in_state[2], cov_reset_in_state[3]);
     if (trips_measured == 0) fail("no trip latency measured");
@@ -1320,13 +1741,12 @@ module tb_stall_guard;
     if (unpredictable != 0)
       fail($sformatf(
            "TB: %0d ARMED cycles with a counter the model could not predict", unpredictable));
-    if (ambiguous_priority != 0)
-      fail($sformatf(
-           "TB: %0d cycles with expired and not owned together (priority unspecified)",
-           ambiguous_priority
-           ));
-    if (slot_collisions != 0)
-      fail($sformatf("TB: %0d records pushed into a slot being emptied", slot_collisions));
+    if (cov_loss_at_expiry == 0) fail("ownership loss in the expiry cycle not covered");
+    if (cov_loss_at_expiry_random == 0)
+      fail("ownership loss in the expiry cycle not covered by the random phase");
+    if (cov_handover_trip == 0) fail("TRIP born in the cycle its slot is handed over not covered");
+    if (cov_handover_release == 0)
+      fail("RELEASE born in the cycle its slot is handed over not covered");
     if (errors == 0) begin
       $display("PASS tb_stall_guard seed=%0d cycles=%0d", seed, edges);
       $finish;
