@@ -79,3 +79,8 @@ clean:
 .PHONY: synth-timing
 synth-timing:
 	flow/synth_timing.sh
+
+# Placement and clock-tree synthesis with the flow's repair (outside CI).
+.PHONY: cts-timing
+cts-timing:
+	flow/cts_timing.sh

@@ -50,7 +50,9 @@ The test command, which `.ci/run` runs after installing its packages:
 - `make elab`: Yosys reads the whole design (slang front end), flattens it and
   fails on any latch, combinational loop, undriven or multiply driven net.
 - `make synth-timing` (outside CI): ORFS synthesis on ASAP7, then OpenSTA at
-  the WC and BC corners.
+  the WC and BC corners on the unplaced netlist.
+- `make cts-timing` (outside CI): the ORFS flow through clock-tree synthesis,
+  with the flow's own timing metrics.
 
 `.ci/run` installs `sigrok-cli`, `openocd`, `make`, `g++` and `python3` from
 Debian and expects Verilator 5.052, slang, Verible and Yosys (with read_slang)
@@ -94,14 +96,35 @@ SDC):
 
 | corner | clk_sys setup | clk_sys hold | tck setup | tck hold | tck to clk_sys | clk_sys to tck |
 |---|---|---|---|---|---|---|
-| WC (slow) | 1279.6 | 45.5 | 5437.2 | 37.4 | 1591.5 | 1895.0 |
-| BC (fast) | 1342.4 | 7.2 | 5706.8 | 2.7 | 1806.7 | 1952.6 |
+| WC (slow) | 1279.8 | 45.5 | 5437.2 | 31.0 | 1623.0 | 1895.0 |
+| BC (fast) | 1342.5 | 7.2 | 5706.8 | **-2.1** | 1820.3 | 1952.6 |
 
-2495 cells after synthesis. No path fails, so no RTL change was needed for
-timing; the hold margin at BC is thin before clock-tree synthesis and hold
-repair, which `make pnr` will have to show. The stall counter's compare is already registered (`expired`), and
-the override's path to tdo_oe is bounded on its own in the SDC: the tester's
-tck-relative output delay on tdo_oe does not apply to a clk_sys path.
+2486 cells after synthesis. `make synth-timing` therefore fails: the BC tck
+hold figure is the reset synchronizer's output straight into the reset
+removal check of the FIFO write-pointer flops (and, at -0.6 ps, the
+`tck_activity` toggle's own Q-to-D), direct flop-to-flop connections timed
+with 30 ps hold uncertainty before placement and clock-tree synthesis. There
+is no RTL change that belongs there; hold is the flow's to repair, and
+`make cts-timing` shows it repaired. Setup has ample margin everywhere: the
+stall counter's compare is already registered (`expired`), and the
+override's path to tdo_oe is bounded on its own in the SDC, since the
+tester's tck-relative output delay on tdo_oe does not apply to a clk_sys
+path.
+
+`make cts-timing` (outside CI) runs the stock ORFS flow through placement
+and clock-tree synthesis, with the flow's setup and hold repair, and prints
+the flow's metrics after CTS over both corners (the worst hold path is at BC):
+
+| metric after CTS | value |
+|---|---|
+| worst setup slack | 1193.2 ps |
+| worst hold slack | 0.11 ps |
+| setup / hold TNS | 0 / 0 |
+| setup / hold violations | 0 / 0 |
+| hold buffers inserted | 1 |
+
+Routing, routed timing and the netlist simulations of `make pnr` are not
+built yet.
 
 ## What the tests check
 
@@ -140,9 +163,12 @@ What they do not check:
 
 A line each: what is missing or limited, and why.
 
-- `make pnr` (placement, routing, routed timing at both corners, a top-level
-  test and an Icarus reset-from-X run on the netlist) is not built yet: the
-  timing figures above are from the synthesized, unplaced netlist only.
+- `make synth-timing` fails on hold at BC by 2.1 ps before clock-tree
+  synthesis (see Measured figures); `make cts-timing` closes it with the
+  flow's hold repair, at 0.11 ps worst hold slack.
+- `make pnr` (routing, routed timing at both corners, a top-level test and an
+  Icarus reset-from-X run on the netlist) is not built yet: the timing
+  figures above stop at clock-tree synthesis.
 - `make coverage`, `make formal` and `make mutants` (line/branch coverage,
   SymbiYosys proofs of the key properties, 30 recorded one-line mutants) are
   not built yet. One-line fault probes were run by hand on copies of the RTL
