@@ -26,13 +26,13 @@ BSDL file for the default parameters.
 | path | contents |
 |---|---|
 | `rtl/` | one module per file; `vox_scan.f` lists the design, `checkers.f` the bound checkers |
-| `rtl/checkers/` | bound SystemVerilog checkers, one per unit and one for the top; simulation only |
+| `rtl/checkers/` | bound SystemVerilog checkers, one per unit (the three wrappers have none) and one for the top; simulation only |
 | `tests/unit/<unit>/` | unit testbenches (SystemVerilog, Verilator), each with a `unit.mk` |
 | `tests/model/` | C++ reference model of the TAP, registers, guard, config rules and event scoreboard |
 | `tests/top/` | C++ Verilator top-level harness and tests, OpenOCD and sigrok checks |
 | `tests/cases/` | test inputs written by the project (OpenOCD config, scripted TAP sequence) |
 | `constraints/vox_scan.sdc` | clocks, port delays and crossing exceptions, each with its reason |
-| `flow/` | Yosys elaboration script, ORFS `config.mk` for ASAP7, STA report script |
+| `flow/` | Yosys elaboration script, ORFS `config.mk` for ASAP7, synthesis/STA and CTS scripts |
 
 ## Build and test
 
@@ -70,7 +70,8 @@ missing. It needs no HOME.
 ## Measured figures
 
 Figures printed by `make test` (each run's `FIGURE` lines, beside their
-targets; a test fails when its figure misses) and by `make synth-timing`.
+targets; a test fails when its figure misses), by `make synth-timing` and by
+`make cts-timing`.
 Values below are from the named make targets on the default parameters.
 
 | figure | target (requirements) | measured | make target |
@@ -85,7 +86,7 @@ Values below are from the named make targets on the default parameters.
 | event records a cycle, sink always ready | 1 | 1.000 | `unit-evt_arb`, `top-events` |
 | OpenOCD: TAPs found, IR length, IDCODE | 1, 5, 0x1b5ca0c3 | 1, 5, 0x1b5ca0c3 | `top-openocd` |
 | sigrok JTAG decoder state sequence against the model | equal | equal (3293 edges a seed) | `top-sigrok` |
-| `.ci/run` wall time | about 10 min | 3 min 26 s on this 8-thread machine | `.ci/run` |
+| `.ci/run` wall time | about 10 min | 3 min 4 s on this 8-thread machine | `.ci/run` |
 
 Synthesis and static timing, `make synth-timing` (ORFS on ASAP7, slang front
 end, `-noabc`; OpenSTA on the synthesized netlist with ideal clocks, since it
@@ -157,7 +158,7 @@ What they do not check:
   run at unit level only.
 - tck faster than f_clk_sys / 4 is run at unit level only (stall guard and
   FIFO), not at the top level.
-- The synthesized netlist is not simulated, and nothing is placed or routed.
+- The synthesized netlist is not simulated, and nothing is routed.
 
 ## Known issues
 
