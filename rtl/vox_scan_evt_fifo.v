@@ -30,7 +30,7 @@ module vox_scan_evt_fifo (
   // registered so that the TCK side sees a glitch-free flop output.
   reg rst_sys_reg;
 
-  // Write side (tck). Its pointers take wr_rst asynchronously: TCK may be
+  // Write side (tck). Its pointer takes wr_rst asynchronously: TCK may be
   // stopped while rst_sys is asserted, and both sides of a Gray FIFO must be
   // reset together or the pointer relation breaks. wr_rst is released on tck
   // by the reset synchronizer, so the release is an ordinary synchronous edge.
