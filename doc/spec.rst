@@ -101,7 +101,8 @@ RESET_SAFE_O   all 0          N_BIDIR bits                     -
 RESET_SAFE_OE  all 0          N_BIDIR bits                     -
 =============  =============  ===============================  ===========================================
 
-BYPASS is all ones at any IR_LEN. EXTEST may not be all zeros so that a TDI
+BYPASS is all ones at any IR_LEN. The opcode defaults are the values shown,
+zero-extended to IR_LEN. EXTEST may not be all zeros so that a TDI
 stuck low cannot select it. STALL_CYCLES = 800,000 is 2 ms at 400 MHz, one
 period of a 500 Hz TCK. An illegal setting instances a module named after
 the broken rule (``vox_scan_param_error_...``), which stops elaboration in
