@@ -11,7 +11,8 @@ valid/ready word stream and reports over a valid/ready record stream.
 
 The protection is done on purpose and only where it belongs. A
 microcontroller described in *Fehlersuche innerhalb des µ-Controllers vom
-Typ PIC32MX* (section "Messergebnisse") sent TDO and every pin to high-Z
+Typ PIC32MX* (sections "Testen mittels ATE" and "Logischer Zustand der
+IO-Pins") sent TDO and every pin to high-Z
 whenever TCK ran below 500 Hz, even under SAMPLE/PRELOAD. vox_scan never
 touches the pins under SAMPLE/PRELOAD; it acts only while EXTEST owns them.
 
@@ -109,7 +110,8 @@ the broken rule (``vox_scan_param_error_...``), which stops elaboration in
 every tool.
 
 The default cell count is 3 x 16 + 4 = 52 cells, as on the device of the
-PIC32MX fault-tracing paper (section "JTAG-Aufbau").
+PIC32MX fault-tracing paper, *Fehlersuche innerhalb des µ-Controllers vom Typ
+PIC32MX* (section "Aufbau").
 
 TAP controller
 ==============
@@ -231,8 +233,10 @@ Boundary-scan register
 Per bidirectional pin *p*: an output cell (BC_1) at 3p, its control cell
 (BC_1) at 3p+1 and an input cell (BC_4, observe only) at 3p+2. Per input pin
 *j*: an input cell (BC_4) at 3·N_BIDIR + j. Cell 0 is nearest TDO; TDI enters
-at the highest cell. The order input, control, output toward TDO follows the
-device of the PIC32MX fault-tracing paper (section "Fehlermodell").
+at the highest cell. Three cells per bidirectional pin (input, output,
+control) follow the device of *Fehlersuche innerhalb des µ-Controllers vom Typ
+PIC32MX* (section "Anwendung des D-Algorithmus"); their order toward TDO is
+this design's choice.
 
 * Capture (SAMPLE or EXTEST, Capture-DR rising edge): output cells capture
   core_o, control cells core_oe, input cells pad_i.
@@ -299,10 +303,10 @@ num   cell   port     function   safe   ccell   disval   rslt
 45    BC_1   IO(15)   output3    0      46      0        Z
 46    BC_1   *        control    0
 47    BC_4   IO(15)   input      X
-48    BC_4   IN(0)    input      X
-49    BC_4   IN(1)    input      X
-50    BC_4   IN(2)    input      X
-51    BC_4   IN(3)    input      X
+48    BC_4   INP(0)   input      X
+49    BC_4   INP(1)   input      X
+50    BC_4   INP(2)   input      X
+51    BC_4   INP(3)   input      X
 ====  =====  =======  =========  =====  ======  =======  =====
 
 Pad multiplexer
