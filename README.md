@@ -205,8 +205,8 @@ A line each: what is missing or limited, and why.
   asserting edge; the top-level harnesses therefore clock tck under reset at
   power-up. Power-up with tck stopped is left to the gate-level reset-from-X
   run of `make pnr`.
-- `doc/vox_scan.bsd` is hand-written and checked by no tool here (no BSDL
-  parser is on the machine); only its IDCODE and opcodes were compared with
-  the specification by hand.
+- `doc/vox_scan.bsd` is hand-written and no BSDL parser is on the machine:
+  its 52 cell rows, IDCODE and opcodes were compared with the specification
+  once, by a throw-away script, and no test keeps them in step.
 - The flow settings do not yet keep synchronizer flops together or away from
   optimization; that belongs with `make pnr`.
