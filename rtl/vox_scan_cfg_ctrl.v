@@ -22,11 +22,7 @@ module vox_scan_cfg_ctrl #(
     output wire [       31:0] m_rec_data
 );
 
-  // The shared constants file declares every project constant as a
-  // localparam of the including module; most of them are unused here.
-  /* verilator lint_off UNUSEDPARAM */
   `include "vox_scan_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer N_BANKS = (N_BIDIR + CFG_BANK_WIDTH - 1) / CFG_BANK_WIDTH;
   localparam integer BANK_SEL_WIDTH = $clog2(CFG_MAX_BANKS);

@@ -17,11 +17,7 @@ module vox_scan_evt_src #(
     input  wire              wr_full
 );
 
-  // The shared constants file declares every project constant as a
-  // localparam of the including module; most of them are unused here.
-  /* verilator lint_off UNUSEDPARAM */
   `include "vox_scan_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer EVT_VALUE_WIDTH = EVT_VALUE_MSB - EVT_VALUE_LSB + 1;
   localparam integer EVT_TAG_WIDTH = EVT_TAG_MSB - EVT_TAG_LSB + 1;

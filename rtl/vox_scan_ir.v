@@ -23,11 +23,7 @@ module vox_scan_ir #(
     output wire              instr_extest
 );
 
-  // The shared constants file declares every project constant as a
-  // localparam of the including module; most of them are unused here.
-  /* verilator lint_off UNUSEDPARAM */
   `include "vox_scan_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam [IR_LEN-1:0] BYPASS_OP = {IR_LEN{1'b1}};
   // Capture-IR pattern without the status bit: 1 in bit 0, 0 above it.

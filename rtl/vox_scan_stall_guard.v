@@ -17,11 +17,7 @@ module vox_scan_stall_guard (
     output wire [31:0] m_rec_data
 );
 
-  // The shared constants file declares every project constant as a
-  // localparam of the including module; most of them are unused here.
-  /* verilator lint_off UNUSEDPARAM */
   `include "vox_scan_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SYNC_STAGES = 2;
   localparam [STALL_COUNT_WIDTH-1:0] STALL_COUNT_MAX = {STALL_COUNT_WIDTH{1'b1}};

@@ -17,11 +17,7 @@ module vox_scan_tap_ctrl (
     output wire       tck_activity
 );
 
-  // The shared constants file declares every project constant as a
-  // localparam of the including module; most of them are unused here.
-  /* verilator lint_off UNUSEDPARAM */
   `include "vox_scan_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   reg [3:0] state_reg;
   reg [3:0] state_next;

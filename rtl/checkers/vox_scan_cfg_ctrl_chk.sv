@@ -33,9 +33,7 @@ module vox_scan_cfg_ctrl_chk #(
     input logic               poison_reg
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "vox_scan_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [19:0] RESET_THRESHOLD = STALL_CYCLES[19:0];
 

@@ -26,9 +26,7 @@ module vox_scan_stall_guard_chk (
     input logic        lost_pending_reg
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "vox_scan_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam int RST_MIN_CYCLES = 4;
   localparam logic [19:0] STALL_COUNT_MAX = '1;
