@@ -334,7 +334,7 @@ Stall guard
 ===========
 
 The guard lives in clk_sys. It sees TCK only through three flops of the TCK
-domain, each brought in by a ``sync_bit`` (2 flops, not reset, sampling
+domain, each brought in by a ``vox_sync_bit`` (2 flops, not reset, sampling
 continuously):
 
 * ``tck_activity`` (toggle): a change of the synchronized value is one
@@ -446,7 +446,9 @@ Configuration (s_cfg)
 =====================
 
 Word: ``s_cfg_data[31:24]`` index, ``[23:0]`` value. Index bit 7 set means READ
-of field ``index[6:0]`` from the active set.
+of field ``index[5:0]``; in a READ, index bit 6 selects the shadow set instead
+of the active set. The word formats, COMMIT, DISCARD and the error codes are
+common to every vox block (``rtl/vox_defs.vh``).
 
 =================  ================================  ==============  ==================
 index              field                             value bits      rule
@@ -454,10 +456,38 @@ index              field                             value bits      rule
 0x00 + b           safe_o, pins 16b .. 16b+15        [15:0]          b < ceil(N_BIDIR/16)
 0x10 + b           safe_oe, pins 16b .. 16b+15       [15:0]          b < ceil(N_BIDIR/16)
 0x20               stall threshold                   [19:0]          >= 64
+0x30               STATUS (read only)                see below       READ only
+0x31               commit count (read only)          [19:0]          READ only
+0x32               stall counter (read only)         [19:0]          READ only
 0x40               COMMIT                            0               -
 0x41               DISCARD: shadow <- active         0               -
-0x80 + field       READ of a field above             0               field valid
+0x80 + field       READ of the active value          0               field 0x00 .. 0x32 valid
+0xC0 + field       READ of the shadow value          0               field 0x00 .. 0x20 valid
 =================  ================================  ==============  ==================
+
+A write to 0x30 .. 0x32 is a bad index. A shadow READ of a read-only field
+(0xF0 .. 0xF2) is a bad index. STATUS and the two counts are sampled in the
+cycle the READ is applied (edge h + 1, see `Pipeline and ready`_):
+
+========  ===================================================================
+STATUS    meaning
+========  ===================================================================
+[1:0]     guard state: 0 INIT, 1 IDLE, 2 ARMED, 3 TRIPPED
+[2]       ``cfg_lock`` (a COMMIT now would be refused as locked)
+[3]       the shadow is poisoned (the next COMMIT is refused as poisoned)
+[4]       the pins are test-owned (synchronized EXTEST level and not TLR)
+[19:5]    0
+========  ===================================================================
+
+The commit count is the count of the last COMMIT record (0 after rst_sys).
+The stall counter is the guard's raw 20-bit counter: clk_sys cycles since the
+last activity pulse plus ``STALL_RELOAD_VALUE``, saturating at 2^20 - 1; it
+runs in every guard state, so software can watch how close an EXTEST session
+runs to the threshold.
+
+An integrator writes the shadow, reads every written field back with a
+shadow READ, compares, and only then commits; a READ of the active set after
+the COMMIT record confirms it.
 
 Bits of a bank word that name pins at or beyond N_BIDIR are outside the
 field: they must be 0. All other indices are unknown.
@@ -467,7 +497,8 @@ Checks, in this order; the first that fails gives the word's error code:
 ====  ==============  =================================================================
 code  name            cause
 ====  ==============  =================================================================
-1     bad index       unknown index, bank beyond N_BIDIR, READ of an unknown field
+1     bad index       unknown index, bank beyond N_BIDIR, READ of an unknown field,
+                      write of a read-only field, shadow READ of a read-only field
 2     bad value       nonzero bits outside the field (COMMIT, DISCARD, READ: any bit)
 3     threshold low   threshold value below 64
 5     poisoned        COMMIT after a rejected word
@@ -483,8 +514,9 @@ code  name            cause
   the active set in one clk_sys cycle and sends COMMIT with the new commit
   count (20 bits, wraps). A locked COMMIT sends CFG_ERROR 4 and keeps the
   shadow for a retry; it does not poison.
-* READ sends READBACK with tag = field and value = the active value (bank
-  bits beyond N_BIDIR read 0).
+* READ sends READBACK with tag = ``index[6:0]`` (the field, with bit 6 set for a
+  shadow READ) and value = the active or shadow value (bank bits beyond
+  N_BIDIR read 0). READ neither changes nor poisons anything.
 * The active set changes in no other cycle, and never in part.
 * rst_sys loads the active and shadow sets from STALL_CYCLES, RESET_SAFE_O
   and RESET_SAFE_OE and clears the poison and the commit count.
@@ -528,7 +560,7 @@ type  name        source     tag           value
 4     RELEASE     guard      0             0
 5     COMMIT      cfg        0             commit count after this commit
 6     CFG_ERROR   cfg        index[6:0]    error code
-7     READBACK    cfg        field [6:0]   active value
+7     READBACK    cfg        index[6:0]    active or shadow value, STATUS, a count
 ====  ==========  =========  ============  =================================================
 
 * UPDATE_IR is written into the FIFO on the tck rising edge that leaves
@@ -573,9 +605,17 @@ type  name        source     tag           value
 Event FIFO
 ----------
 
-4 entries of 32 bits in ``vox_scan_regfile``; a 3-bit Gray write pointer
+The TCK side writes only its own fields, a 22-bit word: ``[21]`` kind (0
+UPDATE_IR, 1 TAP_RESET), ``[20]`` lost, ``[19:0]`` value. The record's type
+and tag are built on the clk_sys side from the word read out, so a word
+corrupted at its write (see `Integration requirements`_) can only ever read
+as an UPDATE_IR or a TAP_RESET record, never as a TRIP, COMMIT or any other
+type that software would act on.
+
+The FIFO itself is the common ``vox_async_fifo`` (WIDTH 22, ADDR_WIDTH 2),
+shared with the companion blocks. 4 entries of 22 bits in ``vox_regfile``; a 3-bit Gray write pointer
 (its binary form decoded from it, so that one increment changes one flop) and
-3-bit binary and Gray read pointers; each Gray bit crosses through its own ``sync_bit``. Full (TCK
+3-bit binary and Gray read pointers; each Gray bit crosses through its own ``vox_sync_bit``. Full (TCK
 side): write Gray = read Gray synchronized with the two top bits inverted.
 Empty (clk_sys side): read Gray = write Gray synchronized. Storage is read
 combinationally on the clk_sys side only at an address whose write the
@@ -592,7 +632,8 @@ instr_extest           TCK -> clk_sys     sync_bit level; dwell >= 4 clk_sys cyc
 tap_tlr                TCK -> clk_sys     sync_bit level; dwell >= 4 clk_sys cycles
 FIFO write pointer     TCK -> clk_sys     Gray, sync_bit per bit
 FIFO read pointer      clk_sys -> TCK     Gray, sync_bit per bit
-FIFO storage           TCK -> clk_sys     read only after the pointer crossed
+FIFO storage           TCK -> clk_sys     22-bit TCK word, read only after the pointer
+                                          crossed; the record is built after it
 guard_tripped          clk_sys -> TCK     sync_bit on tck, captured in Capture-IR
 override, safe set     clk_sys -> pins    combinational to pad_o/pad_oe/tdo_oe only;
                                           never sampled by a TCK flop
@@ -649,9 +690,11 @@ Integration requirements
   (driven from the tck falling edge, as the SDC constrains it), and release it
   with tms = 1. The event FIFO's write side is not reset by trst_n, so a
   trst_n edge inside the setup or hold window of a tck rising edge can
-  corrupt the content of the one record written at that edge; the write
-  pointer is held in Gray code only and ends at its old or new value, and
-  the pins are not affected. With tms = 1 at release, a release near an edge
+  corrupt the content of the one TCK word written at that edge (its kind,
+  lost bit or value); since only the TCK-side fields cross, the record read
+  out is still an UPDATE_IR or a TAP_RESET record, never another type. The
+  write pointer is held in Gray code only and ends at its old or new value,
+  and the pins are not affected. With tms = 1 at release, a release near an edge
   leaves the TAP in Test-Logic-Reset whichever way the edge resolves.
 * The pad mux is combinational. When a select changes (EXTEST update,
   Test-Logic-Reset entry, trip) between two data inputs that are equal, a pin
@@ -665,8 +708,10 @@ Unit interfaces
 ===============
 
 One module per file in ``rtl/``, prefix ``vox_scan_``. Shared constants are in
-``rtl/vox_scan_defs.vh``. The top level ``rtl/vox_scan.v`` fixes every
-connection.
+``rtl/vox_scan_defs.vh``, which includes the formats common to every vox block
+(``rtl/vox_defs.vh``). The wrappers and the asynchronous FIFO are common to
+every vox block and carry the prefix ``vox_``. The top level ``rtl/vox_scan.v``
+fixes every connection.
 
 ==============  ========  =====================================================================
 unit            domain    ports (beyond clocks and resets)
@@ -686,17 +731,23 @@ tdo             TCK       in shift_ir, shift_dr, instr_idcode/sample/extest, ir_
 pad_mux         comb.     in instr_extest, tap_tlr, guard_override, core_o, core_oe, upd_o,
                           upd_oe, safe_o, safe_oe, pad_i; out pad_o, pad_oe, core_i
 stall_guard     clk_sys   in tck_activity, instr_extest, tap_tlr, stall_threshold[20];
-                          out guard_override, guard_tripped, cfg_lock; m_rec valid/ready/data
-cfg_ctrl        clk_sys   s_cfg valid/ready/data; in cfg_lock; out safe_o, safe_oe,
-                          stall_threshold[20]; m_rec valid/ready/data
+                          out guard_override, guard_tripped, cfg_lock, guard_state[2],
+                          guard_owned, stall_count[20] (flops, for STATUS);
+                          m_rec valid/ready/data
+cfg_ctrl        clk_sys   s_cfg valid/ready/data; in cfg_lock, guard_state[2], guard_owned,
+                          stall_count[20]; out safe_o, safe_oe, stall_threshold[20];
+                          m_rec valid/ready/data
 evt_src         TCK       in trst_n, wr_rst, tap_state, tap_tlr, tap_tlr_next, ir_value, wr_full;
-                          out m_wr_valid, m_wr_data[32] (write strobe on tck)
-evt_fifo        both      in rst_sys; out wr_rst (TCK); s_wr_valid/s_wr_data (TCK, no
-                          ready: TCK cannot wait), wr_full; m_rd valid/ready/data (clk_sys)
+                          out m_wr_valid, m_wr_data[22] (TCK word; write strobe on tck)
+evt_fifo        both      in rst_sys; out wr_rst (TCK); s_wr_valid/s_wr_data[22] (TCK, no
+                          ready: TCK cannot wait), wr_full; m_rd valid/ready/data[32]
+                          (clk_sys; the record built from the word)
 evt_arb         clk_sys   s_guard, s_fifo, s_cfg_rec valid/ready/data; m_evt valid/ready/data
-sync_bit        any       clk, d; q (STAGES flops, not reset)
-reset_sync      any       clk, rst_in; rst_out (asserted at once, released after STAGES edges)
-regfile         write     wclk, we, waddr, wdata; raddr, rdata (combinational read)
+vox_async_fifo  both      WIDTH, ADDR_WIDTH; in rd_rst (read clock); out wr_rst (write clock);
+                          s_wr_valid/s_wr_data, wr_full; m_rd valid/ready/data
+vox_sync_bit    any       clk, d; q (STAGES flops, not reset)
+vox_reset_sync  any       clk, rst_in; rst_out (asserted at once, released after STAGES edges)
+vox_regfile     write     wclk, we, waddr, wdata; raddr, rdata (combinational read)
 ==============  ========  =====================================================================
 
 Inside a domain, every valid/ready pair follows the usual rules: valid held
@@ -705,14 +756,14 @@ until ready, data stable while valid and not ready.
 Checkers
 ========
 
-Each unit but the three wrappers (sync_bit, reset_sync, regfile: a flop
+Each unit but the three wrappers (vox_sync_bit, vox_reset_sync, vox_regfile: a flop
 chain and an array, tested directly) has a bound SystemVerilog checker in
 ``rtl/checkers/``, and the top level has one more; they are compiled into
 every simulation with ``--assert`` and never synthesized:
 
 * valid/ready rules on s_cfg, m_evt and the internal record streams;
 * Gray pointers change at most one bit a clock; no FIFO write when full, no
-  read when empty;
+  read when empty; a record from the FIFO is UPDATE_IR or TAP_RESET only;
 * the active config set changes only in a commit cycle, whole;
 * override only in TRIPPED (or following the owned level in INIT);
 * pad == core when not test-owned and no override;

@@ -1,7 +1,8 @@
 +incdir+rtl
-rtl/vox_scan_sync_bit.v
-rtl/vox_scan_reset_sync.v
-rtl/vox_scan_regfile.v
+rtl/vox_sync_bit.v
+rtl/vox_reset_sync.v
+rtl/vox_regfile.v
+rtl/vox_async_fifo.v
 rtl/vox_scan_tap_ctrl.v
 rtl/vox_scan_ir.v
 rtl/vox_scan_dr_regs.v

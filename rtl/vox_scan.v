@@ -109,7 +109,7 @@ module vox_scan #(
   wire [N_BIDIR-1:0] upd_oe;
   wire evt_wr_rst;
   wire evt_wr_valid;
-  wire [31:0] evt_wr_data;
+  wire [EVT_TCK_WORD_WIDTH-1:0] evt_wr_data;
   wire evt_wr_full;
 
   // clk_sys-domain nets

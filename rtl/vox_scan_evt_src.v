@@ -1,6 +1,6 @@
 // Event source: turns Update-IR exits and Test-Logic-Reset entries into
-// event records for the event FIFO. TCK cannot be held back, so a record that
-// meets a full FIFO is dropped and the next written record carries lost = 1.
+// event FIFO words (kind, lost, value). TCK cannot be held back, so a word
+// that meets a full FIFO is dropped and the next written word carries lost.
 
 module vox_scan_evt_src #(
     parameter integer IR_LEN = 5
@@ -13,14 +13,13 @@ module vox_scan_evt_src #(
     input  wire              tap_tlr_next,
     input  wire [IR_LEN-1:0] ir_value,
     output wire              m_wr_valid,
-    output wire [      31:0] m_wr_data,
+    output wire [      21:0] m_wr_data,
     input  wire              wr_full
 );
 
   `include "vox_scan_defs.vh"
 
   localparam integer EVT_VALUE_WIDTH = EVT_VALUE_MSB - EVT_VALUE_LSB + 1;
-  localparam integer EVT_TAG_WIDTH = EVT_TAG_MSB - EVT_TAG_LSB + 1;
 
   // Set asynchronously by trst_n and cleared by every tck rising edge once
   // trst_n is high: at an edge it says trst_n was asserted since the previous
@@ -44,7 +43,7 @@ module vox_scan_evt_src #(
 
   wire [EVT_VALUE_WIDTH-1:0] ir_value_ext;
   reg [EVT_VALUE_WIDTH-1:0] evt_value;
-  reg [3:0] evt_type;
+  reg evt_kind;
 
   // Both events cannot coincide: Update-IR is not Test-Logic-Reset.
   wire evt_update_ir = (tap_state == TAP_UPDATE_IR);
@@ -69,10 +68,10 @@ module vox_scan_evt_src #(
 
   always @(*) begin
     if (evt_tlr_entry) begin
-      evt_type  = EVT_TAP_RESET;
+      evt_kind  = EVT_TCK_KIND_TAP_RESET;
       evt_value = trst_flag_reg ? RESET_CAUSE_TRST : RESET_CAUSE_TMS;
     end else begin
-      evt_type  = EVT_UPDATE_IR;
+      evt_kind  = EVT_TCK_KIND_UPDATE_IR;
       evt_value = ir_value_ext;
     end
   end
@@ -108,6 +107,8 @@ module vox_scan_evt_src #(
   end
 
   assign m_wr_valid = wr_accept;
-  assign m_wr_data  = {evt_type, lost_reg, {EVT_TAG_WIDTH{1'b0}}, evt_value};
+  // Only the TCK-side fields are written; the record's type and tag are
+  // built on the clk_sys side (evt_fifo).
+  assign m_wr_data  = {evt_kind, lost_reg, evt_value};
 
 endmodule

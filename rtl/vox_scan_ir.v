@@ -60,7 +60,7 @@ module vox_scan_ir #(
   wire              decode_bypass;
 
   // guard_tripped is a clk_sys level; it is read only in Capture-IR.
-  vox_scan_sync_bit #(
+  vox_sync_bit #(
       .STAGES(2)
   ) u_guard_tripped_sync (
       .clk(tck),

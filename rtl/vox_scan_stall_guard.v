@@ -32,7 +32,7 @@ module vox_scan_stall_guard (
   wire extest_sync;
   wire tlr_sync;
 
-  vox_scan_sync_bit #(
+  vox_sync_bit #(
       .STAGES(SYNC_STAGES)
   ) u_sync_activity (
       .clk(clk_sys),
@@ -40,7 +40,7 @@ module vox_scan_stall_guard (
       .q  (activity_sync)
   );
 
-  vox_scan_sync_bit #(
+  vox_sync_bit #(
       .STAGES(SYNC_STAGES)
   ) u_sync_extest (
       .clk(clk_sys),
@@ -48,7 +48,7 @@ module vox_scan_stall_guard (
       .q  (extest_sync)
   );
 
-  vox_scan_sync_bit #(
+  vox_sync_bit #(
       .STAGES(SYNC_STAGES)
   ) u_sync_tlr (
       .clk(clk_sys),

@@ -1,110 +1,31 @@
-// Bound checker for vox_scan_evt_fifo: Gray pointers change at most one bit a
-// clock of their domain, no write when full, no read when empty, occupancy
-// never above the depth, and the read stream's valid/ready rules.
+// Bound checker for vox_scan_evt_fifo: every record read out is one of the
+// two TCK-side types with tag 0, and carries the lost bit and value of the
+// FIFO word it was built from.
 
 module vox_scan_evt_fifo_chk (
-    input logic        tck,
     input logic        clk_sys,
     input logic        rst_sys,
-    input logic        wr_rst,
-    input logic        s_wr_valid,
-    input logic [31:0] s_wr_data,
-    input logic        wr_full,
     input logic        m_rd_valid,
-    input logic        m_rd_ready,
     input logic [31:0] m_rd_data,
-    input logic [ 2:0] wr_bin,
-    input logic [ 2:0] wr_gray_reg,
-    input logic [ 2:0] rd_bin_reg,
-    input logic [ 2:0] rd_gray_reg
+    input logic [21:0] rd_word
 );
 
-  localparam logic [2:0] DEPTH = 3'd4;
+  `include "vox_scan_defs.vh"
 
-  // rst_sys at the previous clk_sys edge: the read side leaves reset one edge
-  // after rst_sys falls, and $past across that edge still sees reset values.
-  logic rst_sys_prev = 1'b1;
-  // The write pointers start from random values until they have reacted to
-  // wr_rst (its rising edge, or a tck edge with wr_rst high).
-  logic wr_rst_seen = 1'b0;
-  // Entries actually held, from the real (not synchronized) pointers.
-  wire [2:0] occupancy = wr_bin - rd_bin_reg;
-  wire wr_side_running = wr_rst_seen && !wr_rst;
-  wire both_sides_reset_done = wr_side_running && !rst_sys && !rst_sys_prev;
+  wire [3:0] rec_type = m_rd_data[EVT_TYPE_MSB:EVT_TYPE_LSB];
 
-  always @(posedge clk_sys) rst_sys_prev <= rst_sys;
-  always @(posedge tck or posedge wr_rst) if (wr_rst) wr_rst_seen <= 1'b1;
+  a_tck_type_only :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) m_rd_valid |->
+      (rec_type == EVT_UPDATE_IR || rec_type == EVT_TAP_RESET))
+  else $error("evt_fifo: record %h has a type the TCK side cannot make", m_rd_data);
 
-  a_wr_gray_one_bit :
-  assert property (@(posedge tck) disable iff (!wr_side_running) $countones(
-      wr_gray_reg ^ $past(wr_gray_reg)
-  ) <= 1)
-  else $error("evt_fifo: write Gray pointer %b -> %b", $past(wr_gray_reg), wr_gray_reg);
-
-  a_rd_gray_one_bit :
-  assert property (@(posedge clk_sys) disable iff (rst_sys || rst_sys_prev) $countones(
-      rd_gray_reg ^ $past(rd_gray_reg)
-  ) <= 1)
-  else $error("evt_fifo: read Gray pointer %b -> %b", $past(rd_gray_reg), rd_gray_reg);
-
-  a_wr_gray_matches_bin :
-  assert property (@(posedge tck) disable iff (!wr_side_running) wr_gray_reg == (wr_bin ^ (wr_bin >> 1)))
-  else $error("evt_fifo: write Gray %b does not encode binary %b", wr_gray_reg, wr_bin);
-
-  a_rd_gray_matches_bin :
-  assert property (@(posedge clk_sys) disable iff (rst_sys || rst_sys_prev)
-      rd_gray_reg == (rd_bin_reg ^ (rd_bin_reg >> 1)))
-  else $error("evt_fifo: read Gray %b does not encode binary %b", rd_gray_reg, rd_bin_reg);
-
-  // The producer must not write into a full FIFO: the write would be lost.
-  a_no_write_when_full :
-  assert property (@(posedge tck) disable iff (!wr_side_running) !(s_wr_valid && wr_full))
-  else $error("evt_fifo: write while full (data %h)", s_wr_data);
-
-  // Valid only while the real FIFO holds an entry, so no read of an empty one.
-  a_no_read_when_empty :
-  assert property (@(posedge clk_sys) disable iff (!both_sides_reset_done)
-      m_rd_valid |-> occupancy != 0)
-  else $error("evt_fifo: m_rd_valid with the FIFO empty (wr=%0d rd=%0d)", wr_bin, rd_bin_reg);
-
-  // Full must be flagged before the writer laps the reader.
-  a_full_when_depth :
-  assert property (@(posedge tck) disable iff (!both_sides_reset_done)
-      occupancy == DEPTH |-> wr_full)
-  else $error("evt_fifo: %0d entries but wr_full low", occupancy);
-
-  a_occupancy_tck :
-  assert property (@(posedge tck) disable iff (!both_sides_reset_done) occupancy <= DEPTH)
-  else $error("evt_fifo: occupancy %0d at tck (wr=%0d rd=%0d)", occupancy, wr_bin, rd_bin_reg);
-
-  a_occupancy_sys :
-  assert property (@(posedge clk_sys) disable iff (!both_sides_reset_done) occupancy <= DEPTH)
-  else $error("evt_fifo: occupancy %0d at clk_sys (wr=%0d rd=%0d)", occupancy, wr_bin, rd_bin_reg);
-
-  // The read pointer moves only on a handshake.
-  a_rd_moves_on_handshake :
-  assert property (@(posedge clk_sys) disable iff (rst_sys || rst_sys_prev) rd_bin_reg != $past(
-      rd_bin_reg
-  ) |-> $past(
-      m_rd_valid && m_rd_ready
-  ))
-  else $error("evt_fifo: read pointer moved without a handshake");
-
-  a_rd_valid_held :
-  assert property (@(posedge clk_sys) disable iff (rst_sys)
-      m_rd_valid && !m_rd_ready |=> m_rd_valid)
-  else $error("evt_fifo: m_rd_valid dropped without a handshake");
-
-  a_rd_data_stable :
-  assert property (@(posedge clk_sys) disable iff (rst_sys) m_rd_valid && !m_rd_ready |=> $stable(
-      m_rd_data
-  ))
-  else
-    $error("evt_fifo: m_rd_data changed from %h to %h while stalled", $past(m_rd_data), m_rd_data);
-
-  a_rd_valid_low_in_reset :
-  assert property (@(posedge clk_sys) rst_sys |-> !m_rd_valid)
-  else $error("evt_fifo: m_rd_valid high during rst_sys");
+  a_fields_from_word :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) m_rd_valid |->
+      m_rd_data[EVT_TAG_MSB:EVT_TAG_LSB] == '0 &&
+      m_rd_data[EVT_LOST_BIT] == rd_word[EVT_TCK_LOST_BIT] &&
+      m_rd_data[EVT_VALUE_MSB:EVT_VALUE_LSB] == rd_word[EVT_VALUE_MSB:EVT_VALUE_LSB] &&
+      (rec_type == EVT_TAP_RESET) == rd_word[EVT_TCK_KIND_BIT])
+  else $error("evt_fifo: record %h not built from word %h", m_rd_data, rd_word);
 
 endmodule
 

@@ -14,7 +14,7 @@ module vox_scan_evt_src_chk #(
     input logic              tap_tlr_next,
     input logic [IR_LEN-1:0] ir_value,
     input logic              m_wr_valid,
-    input logic [      31:0] m_wr_data,
+    input logic [      21:0] m_wr_data,
     input logic              wr_full,
     input logic              evt_update_ir,
     input logic              evt_tlr_entry
@@ -42,9 +42,8 @@ module vox_scan_evt_src_chk #(
   wire ref_tlr_entry = tap_tlr && !(ref_tlr_prev && ref_tlr_after);
   wire ref_event = ref_update_ir || ref_tlr_entry;
 
-  wire [3:0] rec_type = m_wr_data[EVT_TYPE_MSB:EVT_TYPE_LSB];
-  wire rec_lost = m_wr_data[EVT_LOST_BIT];
-  wire [EVT_TAG_MSB-EVT_TAG_LSB:0] rec_tag = m_wr_data[EVT_TAG_MSB:EVT_TAG_LSB];
+  wire rec_kind = m_wr_data[EVT_TCK_KIND_BIT];
+  wire rec_lost = m_wr_data[EVT_TCK_LOST_BIT];
   wire [EVT_VALUE_MSB-EVT_VALUE_LSB:0] rec_value = m_wr_data[EVT_VALUE_MSB:EVT_VALUE_LSB];
 
   always @(posedge tck) tck_seen <= 1'b1;
@@ -106,16 +105,15 @@ module vox_scan_evt_src_chk #(
 
   a_record_fields :
   assert property (@(posedge tck) disable iff (!tck_seen) m_wr_valid |->
-      rec_tag == '0 &&
-      (ref_tlr_entry ? (rec_type == EVT_TAP_RESET &&
+      (ref_tlr_entry ? (rec_kind == EVT_TCK_KIND_TAP_RESET &&
        rec_value == (ref_trst_pending ? RESET_CAUSE_TRST : RESET_CAUSE_TMS)) :
-       (rec_type == EVT_UPDATE_IR && rec_value == 20'(ir_value))))
-  else $error("evt_src: bad record %h (tap_state=%h ir_value=%h)", m_wr_data, tap_state, ir_value);
+       (rec_kind == EVT_TCK_KIND_UPDATE_IR && rec_value == 20'(ir_value))))
+  else $error("evt_src: bad word %h (tap_state=%h ir_value=%h)", m_wr_data, tap_state, ir_value);
 
   a_lost_bit :
   assert property (@(posedge tck) disable iff (wr_rst || !wr_rst_seen)
       m_wr_valid |-> rec_lost == ref_lost)
-  else $error("evt_src: record %h has lost=%0b, expected %0b", m_wr_data, rec_lost, ref_lost);
+  else $error("evt_src: word %h has lost=%0b, expected %0b", m_wr_data, rec_lost, ref_lost);
 
 endmodule
 

@@ -1,5 +1,5 @@
 UNITS += ir ir_len8 ir_len3
-ir_SRCS := tests/unit/common/tck_tb_pkg.sv rtl/vox_scan_sync_bit.v rtl/vox_scan_ir.v \
+ir_SRCS := tests/unit/common/tck_tb_pkg.sv rtl/vox_sync_bit.v rtl/vox_scan_ir.v \
 	rtl/checkers/vox_scan_ir_chk.sv tests/unit/ir/tb_ir.sv
 ir_TOP := tb_ir
 ir_SEEDS := 1 2 3 20261218

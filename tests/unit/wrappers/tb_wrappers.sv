@@ -1,5 +1,5 @@
-// Unit test of the wrapper units vox_scan_sync_bit (STAGES 2 and 3),
-// vox_scan_reset_sync (STAGES 2 and 3) and vox_scan_regfile (DEPTH 4) against
+// Unit test of the wrapper units vox_sync_bit (STAGES 2 and 3),
+// vox_reset_sync (STAGES 2 and 3) and vox_regfile (DEPTH 4) against
 // models written from the specification's Unit interfaces, Resets and
 // Clock-domain crossings sections, checked on every time unit.
 
@@ -60,7 +60,7 @@ module tb_wrappers;
   wire  sb_q_a;
   wire  sb_q_b;
 
-  vox_scan_sync_bit #(
+  vox_sync_bit #(
       .STAGES(SB_STAGES_A)
   ) u_sync_a (
       .clk(sb_clk),
@@ -68,7 +68,7 @@ module tb_wrappers;
       .q  (sb_q_a)
   );
 
-  vox_scan_sync_bit #(
+  vox_sync_bit #(
       .STAGES(SB_STAGES_B)
   ) u_sync_b (
       .clk(sb_clk),
@@ -198,7 +198,7 @@ module tb_wrappers;
   wire  rs_out_a;
   wire  rs_out_b;
 
-  vox_scan_reset_sync #(
+  vox_reset_sync #(
       .STAGES(RS_STAGES_A)
   ) u_rst_sync_a (
       .clk    (rs_clk),
@@ -206,7 +206,7 @@ module tb_wrappers;
       .rst_out(rs_out_a)
   );
 
-  vox_scan_reset_sync #(
+  vox_reset_sync #(
       .STAGES(RS_STAGES_B)
   ) u_rst_sync_b (
       .clk    (rs_clk),
@@ -389,7 +389,7 @@ module tb_wrappers;
   logic [RF_ADDR_WIDTH-1:0] rf_raddr = '0;
   wire [RF_WIDTH-1:0] rf_rdata;
 
-  vox_scan_regfile #(
+  vox_regfile #(
       .DEPTH     (RF_DEPTH),
       .ADDR_WIDTH(RF_ADDR_WIDTH),
       .WIDTH     (RF_WIDTH)

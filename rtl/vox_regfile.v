@@ -1,7 +1,7 @@
 // Register-file storage: one synchronous write port, one combinational read
 // port. The only place a storage array may live; maps to flops at this size.
 
-module vox_scan_regfile #(
+module vox_regfile #(
     parameter integer DEPTH = 4,
     parameter integer ADDR_WIDTH = 2,
     parameter integer WIDTH = 32
@@ -17,7 +17,7 @@ module vox_scan_regfile #(
   // Every address must name an entry: a read beyond DEPTH would be undefined.
   generate
     if (DEPTH != (1 << ADDR_WIDTH)) begin : g_bad_depth
-      vox_scan_param_error_regfile_depth_must_be_2_pow_addr_width u_param_error ();
+      vox_param_error_regfile_depth_must_be_2_pow_addr_width u_param_error ();
     end
   endgenerate
 

@@ -1,7 +1,7 @@
 // Reset synchronizer: rst_out asserts as soon as rst_in does and releases
 // after STAGES rising edges of clk, so the release is synchronous to clk.
 
-module vox_scan_reset_sync #(
+module vox_reset_sync #(
     parameter integer STAGES = 2
 ) (
     input  wire clk,
@@ -13,7 +13,7 @@ module vox_scan_reset_sync #(
   // output.
   generate
     if (STAGES < 2) begin : g_bad_stages
-      vox_scan_param_error_reset_sync_stages_must_be_at_least_2 u_param_error ();
+      vox_param_error_reset_sync_stages_must_be_at_least_2 u_param_error ();
     end
   endgenerate
 

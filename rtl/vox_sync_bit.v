@@ -2,7 +2,7 @@
 // The only place a clock-domain crossing flop chain may live. Not reset, so
 // it samples continuously through the destination domain's reset.
 
-module vox_scan_sync_bit #(
+module vox_sync_bit #(
     parameter integer STAGES = 2
 ) (
     input  wire clk,
@@ -13,7 +13,7 @@ module vox_scan_sync_bit #(
   // A single flop is no synchronizer.
   generate
     if (STAGES < 2) begin : g_bad_stages
-      vox_scan_param_error_sync_stages_must_be_at_least_2 u_param_error ();
+      vox_param_error_sync_stages_must_be_at_least_2 u_param_error ();
     end
   endgenerate
 

@@ -64,7 +64,7 @@ missing. It needs no HOME.
 | waiver | where | reason |
 |---|---|---|
 | UNUSEDPARAM | `rtl/vox_scan_defs.vh` | each includer uses only some of the shared constants |
-| SYNCASYNCNET | `rtl/vox_scan_reset_sync.v` | a reset synchronizer's last stage is both chain data and a downstream asynchronous reset |
+| SYNCASYNCNET | `rtl/vox_reset_sync.v` | a reset synchronizer's last stage is both chain data and a downstream asynchronous reset |
 | UNUSEDSIGNAL, PROCASSINIT, SYNCASYNCNET | checker lint run only (`Makefile`) | checkers observe part of what they bind to, start their bookkeeping from a declared value and sample trst_n on a clock |
 
 ## Measured figures
