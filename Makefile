@@ -1,10 +1,11 @@
-# vox_scan build: lint, test, elab. Outputs go to build/.
+# vox blocks build: lint, test, elab for every block (vox_scan and the
+# companion blocks in mk/*.mk). Outputs go to build/.
 SHELL := /bin/bash
 BUILD ?= build
 export TMPDIR ?= /tmp
 
 RTL_FILES := $(filter-out +incdir+%,$(shell cat rtl/vox_scan.f))
-CHK_FILES := $(shell cat rtl/checkers.f)
+CHK_FILES := $(shell cat rtl/vox_scan_checkers.f)
 DEFS := rtl/vox_scan_defs.vh
 
 # Simulation: assertions on, random initial state (seeded per run by
@@ -13,8 +14,14 @@ VSIM_FLAGS := --binary --timing --assert -j 0 -Irtl -Itests/unit/common \
 	--x-initial unique --x-assign unique -Wno-lint -Wno-style \
 	-CFLAGS -O1
 
-.PHONY: all lint test elab unit clean
+.PHONY: all lint lint-format test elab unit clean test-vox_scan
 all: lint test elab
+
+# Blocks: each has rtl/<block>.f, rtl/<block>_checkers.f and a top module of
+# its name. mk/<block>.mk adds a companion block (BLOCKS, BLOCK_TESTS) and
+# mk/*.mk the closure targets (coverage, formal, mutants, pnr).
+BLOCKS := vox_scan
+BLOCK_TESTS :=
 
 # ---------------------------------------------------------------- unit tests
 # Each tests/unit/<name>/unit.mk appends <name> to UNITS and sets
@@ -39,38 +46,59 @@ unit: $(addprefix unit-,$(UNITS))
 # Verilator -Wall and slang on the RTL as Verilog-2005; the bound checkers
 # are SystemVerilog and are linted with the design they bind to. Every .v and
 # .sv file must be in Verible's format.
-HDL_FILES := $(sort $(wildcard rtl/*.v rtl/checkers/*.sv tests/unit/*/*.sv))
+HDL_FILES := $(sort $(wildcard rtl/*.v rtl/checkers/*.sv tests/unit/*/*.sv tests/*/unit/*/*.sv))
 
-lint:
+# Per block: the design as Verilog-2005, then with its checkers.
+define LINT_RULES
+.PHONY: lint-$(1)
+lint-$(1):
 	verilator --lint-only -Wall --default-language 1364-2005 -Irtl \
-		$(RTL_FILES) --top-module vox_scan
+		$$(filter-out +incdir+%,$$(shell cat rtl/$(1).f)) --top-module $(1)
 	@# Checker waivers: checkers observe only part of what they bind to
 	@# (UNUSEDSIGNAL); their bookkeeping flops start from a declared value,
 	@# legal in a checker that is never synthesized (PROCASSINIT); they sample
-	@# trst_n on a clock to time its effect (SYNCASYNCNET).
+	@# asynchronous resets on a clock to time their effect (SYNCASYNCNET).
 	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-PROCASSINIT -Wno-SYNCASYNCNET \
 		--assert --timing -Irtl \
-		$(RTL_FILES) $(CHK_FILES) --top-module vox_scan
-	slang --std 1364-2005 -Irtl --top vox_scan -Werror $(RTL_FILES)
-	slang -Irtl --top vox_scan -Werror $(RTL_FILES) $(CHK_FILES)
+		$$(filter-out +incdir+%,$$(shell cat rtl/$(1).f)) $$(shell cat rtl/$(1)_checkers.f) \
+		--top-module $(1)
+	slang --std 1364-2005 -Irtl --top $(1) -Werror $$(filter-out +incdir+%,$$(shell cat rtl/$(1).f))
+	slang -Irtl --top $(1) -Werror $$(filter-out +incdir+%,$$(shell cat rtl/$(1).f)) \
+		$$(shell cat rtl/$(1)_checkers.f)
+	@echo "PASS lint-$(1)"
+
+# Yosys reads the whole block and must find no latch, no combinational loop
+# and no undriven or multiply driven net.
+.PHONY: elab-$(1)
+elab-$(1):
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/$(1).log \
+		-p "read_slang -f rtl/$(1).f --top $(1); hierarchy -check -top $(1); script flow/elab.ys"
+	@echo "PASS elab-$(1)"
+endef
+
+lint-format:
 	@bad=0; for f in $(HDL_FILES); do \
 		verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "not in Verible format: $$f"; bad=1; }; \
 	done; exit $$bad
-	@echo "PASS lint"
-
-# ---------------------------------------------------------------- elab
-# Yosys reads the whole design and must find no latch, no combinational loop
-# and no undriven or multiply driven net.
-elab:
-	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s flow/elab.ys
-	@echo "PASS elab"
+	@echo "PASS lint-format"
 
 # ---------------------------------------------------------------- top level
 TOP_TESTS :=
 include $(sort $(wildcard tests/top/*.mk))
 
-test: unit $(TOP_TESTS)
+test-vox_scan: unit $(TOP_TESTS)
+
+# Companion blocks and closure targets.
+include $(sort $(wildcard mk/*.mk))
+
+$(foreach b,$(BLOCKS),$(eval $(call LINT_RULES,$(b))))
+lint: $(addprefix lint-,$(BLOCKS)) lint-format
+	@echo "PASS lint"
+elab: $(addprefix elab-,$(BLOCKS))
+	@echo "PASS elab"
+
+test: test-vox_scan $(BLOCK_TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,6 +1,5 @@
-# Elaboration check of the synthesizable design (rtl/vox_scan.f).
-read_slang -f rtl/vox_scan.f --top vox_scan
-hierarchy -check -top vox_scan
+# Elaboration check of one block, after the Makefile's read_slang and
+# hierarchy -check of rtl/<block>.f.
 proc
 flatten
 opt_clean

@@ -25,7 +25,7 @@ BSDL file for the default parameters.
 
 | path | contents |
 |---|---|
-| `rtl/` | one module per file; `vox_scan.f` lists the design, `checkers.f` the bound checkers |
+| `rtl/` | one module per file; `<block>.f` lists a block's design, `<block>_checkers.f` its bound checkers |
 | `rtl/checkers/` | bound SystemVerilog checkers, one per unit (the three wrappers have none) and one for the top; simulation only |
 | `tests/unit/<unit>/` | unit testbenches (SystemVerilog, Verilator), each with a `unit.mk` |
 | `tests/model/` | C++ reference model of the TAP, registers, guard, config rules and event scoreboard |
