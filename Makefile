@@ -24,8 +24,9 @@ BLOCKS := vox_scan
 BLOCK_TESTS :=
 
 # ---------------------------------------------------------------- unit tests
-# Each tests/unit/<name>/unit.mk appends <name> to UNITS and sets
-# <name>_SRCS, <name>_TOP, <name>_SEEDS and optionally <name>_ARGS.
+# Each tests/unit/<name>/unit.mk (tests/<block>/unit/<name>/unit.mk for a
+# companion block) appends <name> to UNITS and sets <name>_SRCS, <name>_TOP,
+# <name>_SEEDS and optionally <name>_ARGS.
 UNITS :=
 include $(sort $(wildcard tests/unit/*/unit.mk))
 
@@ -38,9 +39,10 @@ $(BUILD)/unit/$(1)/V$$($(1)_TOP): $$($(1)_SRCS) $(DEFS)
 unit-$(1): $(BUILD)/unit/$(1)/V$$($(1)_TOP)
 	tests/run_seeds.sh $$< $(BUILD)/unit/$(1)/logs 600 $$($(1)_SEEDS) -- $$($(1)_ARGS)
 endef
-$(foreach u,$(UNITS),$(eval $(call UNIT_RULES,$(u))))
-
-unit: $(addprefix unit-,$(UNITS))
+# vox_scan's units; a companion block's mk/<block>.mk appends its own to
+# UNITS (named <block>_<unit>) and lists them in test-<block>.
+SCAN_UNITS := $(UNITS)
+unit: $(addprefix unit-,$(SCAN_UNITS))
 
 # ---------------------------------------------------------------- lint
 # Verilator -Wall and slang on the RTL as Verilog-2005; the bound checkers
@@ -92,6 +94,7 @@ test-vox_scan: unit $(TOP_TESTS)
 # Companion blocks and closure targets.
 include $(sort $(wildcard mk/*.mk))
 
+$(foreach u,$(UNITS),$(eval $(call UNIT_RULES,$(u))))
 $(foreach b,$(BLOCKS),$(eval $(call LINT_RULES,$(b))))
 lint: $(addprefix lint-,$(BLOCKS)) lint-format
 	@echo "PASS lint"
