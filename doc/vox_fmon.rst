@@ -1,0 +1,673 @@
+=========================================================
+vox_fmon: clk_sys frequency and loss-of-clock monitor
+=========================================================
+
+vox_fmon measures clk_sys against an independent reference clock, clk_ref,
+and raises ``fault`` when clk_sys runs too slow, too fast or not at all. It
+exists because vox_scan's stall guard counts clk_sys cycles: its threshold
+means the intended time only while clk_sys runs at its nominal frequency, and
+a stopped clk_sys leaves the guard blind (vox_scan specification,
+Integration requirements).
+
+The decision lives in the reference domain. clk_ref cuts time into windows;
+clk_sys counts its own cycles between window boundaries and returns each count
+as one bundle through a request/acknowledge handshake; the reference domain
+judges the count against two limits and times out a count that does not come.
+``fault`` is a clk_ref flop, sticky, and works with clk_sys stopped.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Block diagram
+=============
+
+::
+
+        clk_ref domain (rst_ref)                 |     clk_sys domain (rst_sys)
+                                                 |
+   +-------------------------------+             |
+   | verdict                       | boundary    |    +-------------+
+   |  window counter --------------|--toggle=====|===>| counter     |
+   |  timeout counter              |             |    |  cycle count|
+   |  verdict FSM, fault ----------|--> fault    |    |  snapshot   |
+   |  settings (active, judged)    |             |    +------+------+
+   |                               |<==count bundle (bundle_sync)==+ 22 bits
+   |                               |<==command bundle (bundle_sync)==+ 58 bits
+   |                               |             |                 |
+   |  records -> FIFO write        |--fault, in_range, stale=======|==> cfg_ctrl <== s_cfg
+   +---------------+---------------+             |                 |     |  fault_sys
+                   |                             |                 |     v
+                   +--> record FIFO (4, Gray) ===|===========> evt_arb <--+ config records
+                        vox_async_fifo           |                 |
+                                                 |                 +--> m_evt
+
+``==>`` marks a clock-domain crossing; each is listed in `Clock-domain
+crossings`_. The command bundle carries COMMIT (a whole settings set), CLEAR
+and SELFTEST from cfg_ctrl to the reference domain; the count bundle carries
+each window's count from the counter. Every record made in the reference
+domain (verdicts, CLEAR, SELFTEST, a refused CLEAR, RESTART) reaches m_evt
+through the record FIFO; COMMIT, CFG_ERROR and READBACK records of cfg_ctrl
+join in evt_arb.
+
+Ports
+=====
+
+=================  ====  =====  ========  ==================================================
+port               dir   width  domain    reset value / notes
+=================  ====  =====  ========  ==================================================
+clk_ref            in    1      clk_ref   reference clock (independent oscillator)
+rst_ref            in    1      clk_ref   synchronous, active high, held >= 4 clk_ref cycles
+clk_sys            in    1      clk_sys   monitored clock
+rst_sys            in    1      clk_sys   synchronous, active high, held >= 4 clk_sys cycles
+fault              out   1      clk_ref   0 (rst_ref); the safety output: flop, sticky
+fault_sys          out   1      clk_sys   ``fault`` through a 2-flop synchronizer (not reset)
+s_cfg_valid        in    1      clk_sys   config word valid
+s_cfg_ready        out   1      clk_sys   0 from the first edge that samples rst_sys to one
+                                          cycle after release
+s_cfg_data         in    32     clk_sys   config word
+m_evt_valid        out   1      clk_sys   0 (rst_sys)
+m_evt_ready        in    1      clk_sys   record sink ready
+m_evt_data         out   32     clk_sys   event record, held while valid
+=================  ====  =====  ========  ==================================================
+
+``fault_sys`` follows ``fault`` two or three clk_sys edges later, through
+rst_sys as well, and is meaningful from the third clk_sys edge after clk_sys
+starts. It is for interrupts and software; the safety path uses ``fault``.
+
+Parameters
+==========
+
+==============  =======  ===================================  =============================
+parameter       default  legal range                          elaboration check
+==============  =======  ===================================  =============================
+WINDOW          250      RESP_TIMEOUT + 8 .. WINDOW_MAX       yes
+LOW_LIMIT       3800     1 .. HIGH_LIMIT - 1                  yes
+HIGH_LIMIT      4200     LOW_LIMIT + 1 .. 2^20 - 2            yes
+RESP_TIMEOUT    16       8 .. 255                             yes
+SYS_PER_REF     16       1 .. 65535                           yes
+==============  =======  ===================================  =============================
+
+* WINDOW is the window length in clk_ref cycles, RESP_TIMEOUT the time in
+  clk_ref cycles a count may take to arrive after its window ended.
+  SYS_PER_REF is the nominal number of clk_sys cycles per clk_ref cycle; it is
+  used only to bound WINDOW (and in the elaboration checks): the block never
+  relies on the nominal frequency otherwise.
+* ``WINDOW_MAX = min(65535, floor((2^20 - 2) / SYS_PER_REF))``: the expected
+  count ``E = WINDOW x SYS_PER_REF`` must fit below the saturated count
+  2^20 - 1 (65535 at the default ratio).
+* The reset set must be consistent: ``LOW_LIMIT < WINDOW x SYS_PER_REF <
+  HIGH_LIMIT`` (checked at elaboration only; see `Configuration (s_cfg)`_).
+* ``WINDOW >= RESP_TIMEOUT + 8`` makes every window's count judged (or timed
+  out) before the next boundary: the verdict FSM spends at most
+  RESP_TIMEOUT + 2 cycles outside RUN after a boundary.
+* The defaults assume a 25 MHz reference and a 400 MHz clk_sys: a window is
+  10 us, the expected count 4000, the limits +/-5 %, the timeout 640 ns.
+
+An illegal setting instances a module named after the broken rule
+(``vox_fmon_param_error_...``), which stops elaboration in every tool.
+
+Fixed sizes: the count is 20 bits and saturates at 2^20 - 1 (``COUNT_MAX``);
+the record FIFO has 4 entries.
+
+Measurement
+===========
+
+Window generator (clk_ref). A down-counter is loaded with ``W - 1`` (W the
+active WINDOW) under rst_ref and at every *boundary edge*, the clk_ref edge
+at which it reads 0. The first boundary edge is the W-th edge after the last
+edge that samples rst_ref; later ones follow every W edges (W as active when
+the window started). At a boundary edge the *boundary toggle* flop inverts.
+Window *k* is the W clk_ref cycles that end at boundary edge B_k.
+
+Counter (clk_sys). The toggle enters clk_sys through a ``vox_sync_bit``
+(2 flops, not reset) and a change detector (one more flop that follows the
+synchronizer on every edge, rst_sys included). A change is a *boundary pulse*,
+one cycle long. A 20-bit cycle counter is loaded with 1 at the edge that ends a
+pulse cycle and otherwise counts up, saturating at COUNT_MAX, so during the
+pulse cycle of boundary k it holds ``c_k = S_k - S_(k-1)``, the clk_sys edges
+between the two synchronizer changes. At the edge that ends the pulse cycle the
+snapshot slot takes the *count word* if the slot is empty or is being emptied
+at that edge; else the count is dropped and the reference domain times it out:
+
+========  ===================================================================
+bits      count word (22 bits, count bundle)
+========  ===================================================================
+[19:0]    c_k, saturating at COUNT_MAX
+[20]      parity: the synchronized toggle value after this boundary
+[21]      complete: a boundary pulse was seen since rst_sys before this one
+========  ===================================================================
+
+The slot offers the word to the count bundle; the bundle takes it on the
+next edge if idle. ``latest_count`` and ``latest_complete`` (for READ) take
+the word's count and complete fields at the same edge, whether or not the
+slot takes the word.
+
+Error bounds. Let E be the expected count (window length over the clk_sys
+period, not necessarily whole). The clk_sys edges between two boundary edges
+number floor(E) or ceil(E), exactly E if E is whole. Each synchronizer change
+comes one or two edges after its boundary (late capture when the toggle moves
+inside a setup window, or metastability resolving the old way), which adds
+-1, 0 or +1. So
+
+* without jitter: ``floor(E) - 1 <= c_k <= ceil(E) + 1``;
+* with jitter, *j* being the largest displacement of a window end from its
+  ideal position (clk_sys edge jitter and reference jitter together, in
+  clk_sys periods): ``floor(E - 2j) - 1 <= c_k <= ceil(E + 2j) + 1``.
+
+With ``j < 0.5``, a clk_sys whose E lies at least 2 inside both limits
+(``LOW + 2 <= E <= HIGH - 2``) always reads ``LOW <= c_k <= HIGH``: no fault,
+at any phase. Without jitter, a clk_sys whose E lies at least 2 outside a limit
+(``E <= LOW - 2`` or ``E >= HIGH + 2``) always reads outside it; with
+``j < 0.5`` the margin needed outside is 3. Between these bands either verdict
+may come.
+
+No aliasing. The count is made in clk_sys by a binary counter of clk_sys's own
+edges; no clk_sys-derived signal is sampled by clk_ref. A clk_sys that is far
+too fast gives a large count, saturating at COUNT_MAX > HIGH, never a wrapped
+small one; HIGH_LIMIT <= 2^20 - 2 makes a saturated count a HIGH verdict. Only
+the boundary toggle is sampled, and it changes once per window (at least
+RESP_TIMEOUT + 8 = 16 clk_ref cycles), so any clk_sys fast enough to run the
+logic sees every change. A clk_sys too slow to answer within RESP_TIMEOUT (see
+`Latency budget`_) is reported as LOSS. A clk_sys so slow that it misses toggle
+changes answers late or not at all (LOSS) and any count it does return is
+tiny (LOW): it can never read as in range.
+
+Response matching. The reference domain accepts a count word only in WAIT
+(after a boundary, before the timeout) and only if its parity equals the
+current toggle; any other word is acknowledged and discarded. A count word is
+*judged* only if it is complete and its window began after rst_ref (the
+window that ends at the first boundary after rst_ref started before it, and is
+never judged). A count word that is accepted but not judged ends the wait
+without a verdict.
+
+Limit: a clk_sys that stops in the one cycle between the snapshot slot and the
+bundle leaves its word in the slot; when clk_sys resumes the word is sent, and
+if its parity matches the window then awaited it is judged as that window's
+count. It is a true count of an earlier whole window, and the stop's LOSS has
+already set ``fault``, but a CLEAR may then be accepted one window before a
+fresh count would allow it.
+
+Verdict FSM
+===========
+
+The verdict unit (clk_ref) holds the FSM, the window and timeout counters, the
+settings, ``fault`` and the record writer. States (3-bit codes):
+
+===========  ====  =================================================================
+state        code  meaning
+===========  ====  =================================================================
+INIT         0     under rst_ref and for the one cycle after it
+RUN          1     window running, no count awaited
+WAIT         2     a boundary passed, its count awaited (timeout counter runs)
+JUDGE        3     a judged count is compared with the limits of its window
+SELFTEST     4     the same count is compared with the limits swapped
+===========  ====  =================================================================
+
+::
+
+      rst_ref
+         |
+         v
+     +------+  RESTART  +-----+  boundary  +------+  word judged  +-------+
+     | INIT |---------->| RUN |----------->| WAIT |-------------->| JUDGE |
+     +------+           +-----+            +------+               +-------+
+                         ^ ^ ^   word not judged |  |                 |  |
+                         | | +-------------------+  | timeout: LOSS   |  | self-test
+                         | +------------------------+                 |  | armed
+                         +--------------------------------------------+  v
+                         |                not armed               +----------+
+                         +----------------------------------------| SELFTEST |
+                                                                  +----------+
+
+Per edge, by state (W, RT: the active WINDOW and RESP_TIMEOUT; *judged
+limits* are the LOW/HIGH pair that was active while the window ran):
+
+* INIT -> RUN, writing a RESTART record.
+* RUN: at a boundary edge -> WAIT, the timeout counter loads RT - 1, the
+  judged limits load the active pair, and a waiting COMMIT is applied (see
+  below). A CLEAR or SELFTEST command is taken in RUN only.
+* WAIT, at edge B + i (i = 1 .. RT): an acceptable count word present in the
+  cycle before the edge is taken; if it is judged the count is registered and
+  the FSM goes to JUDGE, else to RUN. If none is taken and the timeout counter
+  reads 0 (edge B + RT), the FSM goes to RUN with a LOSS verdict: ``fault``
+  <- 1, LOSS record, in-range flag <- 0.
+* JUDGE: ``below = count < LOW``, ``above = count > HIGH`` (judged limits).
+  Either sets ``fault`` and writes a LOW (below) or HIGH (above) record; the
+  in-range flag <- not (below or above); the count becomes the *judged count*.
+  Next SELFTEST if a self-test is armed, else RUN.
+* SELFTEST: the same two comparators with the judged limits swapped
+  (``below' = count < HIGH``, ``above' = count > LOW``). Pass if either is
+  true; a SELFTEST record carries both; a fail sets ``fault`` and clears the
+  in-range flag. Disarms; next RUN.
+
+The boundary toggle, the window counter and the FSM never stop while rst_ref
+is low: a boundary always finds the FSM in RUN (WINDOW >= RESP_TIMEOUT + 8).
+A state code of 5 to 7 (an upset) sets ``fault``, clears the in-range flag and
+returns to RUN.
+
+``fault`` rises at the edge of a LOSS, LOW or HIGH verdict, a failed
+self-test or an illegal state and stays high; only an accepted CLEAR and rst_ref lower it.
+Nothing in clk_sys can lower it except through CLEAR.
+
+Out-of-range windows give a record each, as long as they last; in-range
+windows give none.
+
+CLEAR
+-----
+
+CLEAR is taken in RUN. If the in-range flag is set (the latest judged window
+was in range and no LOSS or failed self-test came after it), ``fault`` <- 0 and
+a CLEAR record with the judged count is written. Otherwise ``fault`` is left
+as it is and a CFG_ERROR record with code 7 (clear refused) is written. A CLEAR
+while ``fault`` is 0 behaves the same. Windows that were not judged (partial)
+do not change the in-range flag.
+
+Self-test
+---------
+
+SELFTEST arms the self-test; the next judged window runs it (LOSS and partial
+windows leave it armed; a second SELFTEST while armed changes nothing). That
+window is judged normally first (JUDGE), so the monitor is never blind while
+testing, and then compared again with the limits swapped: since LOW < HIGH, no
+count lies in ``[HIGH, LOW]``, so every count must violate the swapped limits.
+For a count strictly between LOW and HIGH, both swapped comparisons must be
+true; the record's tag shows each, so software can check both comparators.
+
+Covered: both magnitude comparators and their operand path from the judged
+limits and the registered count, the verdict decode, the fault set path of a
+failed self-test, and the record path to m_evt. Not covered: the clk_sys cycle
+counter and its snapshot, the synchronizers and the bundle crossings, the
+window and timeout counters (LOSS), the ``fault`` flop's clear path and the
+``fault``/``fault_sys`` outputs themselves (a passing self-test does not touch
+``fault``).
+
+Settings and COMMIT
+-------------------
+
+The reference domain holds the *active* set (LOW, HIGH, WINDOW) and the
+judged limits. A COMMIT (or resync, see `Resets`_) command waits in the command
+bundle until the next boundary edge in RUN; there the active set takes the
+bundle's set whole, the window that starts at that edge runs with the new
+WINDOW, and it is judged with the new limits. The window that ends at that
+edge is judged with the old limits (the judged limits load the old active
+pair at the same edge). No window is judged by a mix. The same edge
+acknowledges the bundle and clears the *settings stale* flag.
+
+Configuration (s_cfg)
+=====================
+
+Word: ``s_cfg_data[31:24]`` index, ``[23:0]`` value. Index bit 7 set is a READ
+of field ``index[5:0]``; in a READ, bit 6 selects the shadow set. The formats,
+COMMIT, DISCARD and codes 1 to 5 are those common to every vox block.
+
+==========  =======================================  ==========  =============================
+index       field                                    value bits  write rule
+==========  =======================================  ==========  =============================
+0x00        LOW_LIMIT                                [19:0]      >= 1
+0x01        HIGH_LIMIT                               [19:0]      <= 2^20 - 2
+0x02        WINDOW                                   [15:0]      RESP_TIMEOUT + 8 .. WINDOW_MAX
+0x10        STATUS (read only)                       see below   READ only
+0x11        latest count (read only)                 [19:0]      READ only
+0x12        commit count (read only)                 [19:0]      READ only
+0x40        COMMIT: shadow -> reference domain       0           -
+0x41        DISCARD: shadow <- active                0           -
+0x42        CLEAR: drop ``fault`` if in range        0           -
+0x43        SELFTEST: arm the self-test              0           -
+0x80 + f    READ of the active value                 0           f in 0x00..0x02, 0x10..0x12
+0xC0 + f    READ of the shadow value                 0           f in 0x00..0x02
+==========  =======================================  ==========  =============================
+
+A write to 0x10 .. 0x12 and a shadow READ of them (0xD0 .. 0xD2) are bad
+indices; all indices not listed are unknown. STATUS and the latest count are
+sampled in the cycle the READ is applied:
+
+========  =====================================================================
+STATUS    meaning
+========  =====================================================================
+[0]       ``fault_sys``
+[1]       in-range flag of the reference domain (synchronized level)
+[2]       the shadow is poisoned
+[3]       busy: the command bundle is not idle, a resync is pending, or a
+          COMMIT waits for its record
+[4]       ``latest_complete``: the latest count word was complete
+[5]       settings stale: the reference domain runs the parameter set after
+          rst_ref and has not yet taken a resync (synchronized level)
+[19:6]    0
+========  =====================================================================
+
+The latest count is the counter's ``latest_count``: the most recent c_k seen
+in clk_sys (0 after rst_sys), whether or not the reference domain judged it.
+The commit count is the value of the last COMMIT record (0 after rst_sys).
+The *active* values cfg_ctrl reads back are the last committed set: the
+reference domain runs it from the boundary that takes it, which is when the
+COMMIT record is sent.
+
+Checks, in this order; the first that fails gives the word's code:
+
+====  =================  ==================================================================
+code  name               cause
+====  =================  ==================================================================
+1     bad index          unknown index, write of a read-only field, shadow READ of one
+2     bad value          nonzero bits outside the field (commands and READ: any bit); a
+                         HIGH_LIMIT of 2^20 - 1; a WINDOW above WINDOW_MAX
+3     below minimum      LOW_LIMIT 0; WINDOW below RESP_TIMEOUT + 8
+5     poisoned           COMMIT after a rejected word
+6     limits crossed     COMMIT of a shadow with LOW_LIMIT >= HIGH_LIMIT
+7     clear refused      CLEAR while the latest judged window was not in range (reference
+                         domain, through the record FIFO)
+====  =================  ==================================================================
+
+Code 4 (locked) is common but never produced by vox_fmon: nothing locks the
+settings.
+
+* Writes go to the shadow set and make no record.
+* A word rejected with codes 1 to 3 leaves the shadow as it was and poisons
+  it (commands too). COMMIT while poisoned: code 5, the shadow reloads from the
+  active set, the poison clears. DISCARD reloads the shadow and clears the
+  poison. COMMIT with crossed limits: code 6, the shadow is kept for a
+  correction, no poison.
+* An accepted COMMIT copies the shadow into the active set at once (READ of
+  the active set returns it from then on) and sends it through the command
+  bundle. When the bundle is acknowledged (the boundary edge that applied it),
+  the commit count increments and the COMMIT record carries the new count.
+* CLEAR and SELFTEST make no clk_sys record: their result is a CLEAR,
+  CFG_ERROR 7 or SELFTEST record from the reference domain.
+* READ sends READBACK with tag = ``index[6:0]`` and the value. READ changes
+  nothing.
+* The expected count is not checked against the limits at run time (only
+  the parameter set is, at elaboration): a committed set whose expected count
+  lies outside its limits faults at once.
+
+Pipeline and ready
+------------------
+
+A word is taken into the input register on its handshake (edge *h*) and
+applied at the first edge h + n (n >= 1) at which it can be: a word that makes
+a record needs the record register free and no COMMIT record being made in
+that cycle; a COMMIT, CLEAR or SELFTEST needs the command bundle idle, no
+resync pending and no earlier COMMIT still waiting for its record (a COMMIT
+holds the channel until its record is made). ``s_cfg_ready = accept_enable and (input empty or the
+input word applies in this cycle)``, from flops only. Writes, DISCARD and
+READs therefore flow one word a cycle while no record waits; a command waits
+in the input register while an earlier command is in flight (a COMMIT stays
+in flight up to one window plus the handshake).
+
+Priority of the record register: the COMMIT record of a completed commit
+first, then the input word's record.
+
+Events (m_evt)
+==============
+
+Record: ``[31:28]`` type, ``[27]`` lost, ``[26:20]`` tag, ``[19:0]`` value.
+
+====  =========  ===========  ========================  ==========================================
+type  name       source       tag                       value
+====  =========  ===========  ========================  ==========================================
+1     LOW        verdict      0                         the count (below LOW_LIMIT)
+2     HIGH       verdict      0                         the count (above HIGH_LIMIT)
+3     LOSS       verdict      0                         RESP_TIMEOUT (clk_ref cycles waited)
+4     CLEAR      verdict      0                         the judged count that allowed it
+5     COMMIT     cfg_ctrl     0                         commit count after this commit
+6     CFG_ERROR  cfg_ctrl,    index[6:0] (0x42 for 7)   error code
+                 verdict (7)
+7     READBACK   cfg_ctrl     index[6:0]                the value read
+8     SELFTEST   verdict      [0] fail, [1] below',     the count
+                              [2] above'
+9     RESTART    verdict      0                         0: the reference domain left rst_ref
+====  =========  ===========  ========================  ==========================================
+
+* The verdict unit writes at most one record an edge into the record FIFO
+  (vox_async_fifo, 4 entries of the 32-bit record). A record that finds the
+  FIFO full is dropped and a sticky lost flag is set; the next record written
+  carries lost = 1 and clears it. rst_ref clears the flag. Records made while
+  clk_sys is stopped wait in the FIFO and are delivered when it returns.
+* While the FIFO's write side is in reset (rst_sys, see `Resets`_), records
+  are dropped without setting lost: rst_sys clears the record path. ``fault``
+  and STATUS keep the verdict.
+* cfg_ctrl's records are never dropped: a word that makes one waits.
+* evt_arb: fixed priority FIFO (reference-domain records) > cfg_ctrl into a
+  registered ``m_evt_valid``/``m_evt_data`` that holds while ``m_evt_ready``
+  is low; one record a cycle when the sink is always ready.
+* lost = 1 means that one or more reference-domain records were dropped since
+  the previous reference-domain record.
+
+Bundle handshake (vox_bundle_sync)
+==================================
+
+A common wrapper that moves a WIDTH-bit bundle from a source clock to a
+destination clock as one unit; used for the count (clk_sys -> clk_ref, 22
+bits) and the commands (clk_sys -> clk_ref, 58 bits). Two-phase:
+
+* Source: on ``s_valid and s_ready`` the data register takes ``s_data`` and
+  the request flop inverts. ``pending = request xor synchronized
+  acknowledge``; ``s_ready = accept_enable and not pending``. The data
+  register changes only on a handshake, so it is stable while pending.
+* Destination: the request enters through a ``vox_sync_bit``. ``m_valid =
+  synchronized request xor acknowledge``; ``m_data`` is the source's data
+  register, stable since before the request changed. On ``m_valid and
+  m_ready`` the acknowledge flop takes the synchronized request.
+* Latency: a request reaches ``m_valid`` 2 or 3 destination edges after the
+  source edge that sent it; the acknowledge frees the source 2 or 3 source
+  edges after the destination edge that took it.
+
+Command bundle word: ``[19:0]`` LOW, ``[39:20]`` HIGH, ``[55:40]`` WINDOW,
+``[57:56]`` command (0 settings, 1 CLEAR, 2 SELFTEST; 3 never sent). The set
+fields of CLEAR and SELFTEST are the active set and are ignored.
+
+Resets of the handshake:
+
+* Source reset: ``accept_enable`` clears (s_ready low from the first edge
+  that samples it to one edge after release). The request and data registers
+  are neither reset nor changed: a bundle in flight is never withdrawn or
+  altered and completes normally.
+* Destination reset: ``m_valid`` is held low and the acknowledge flop follows
+  the synchronized request on every edge, so a bundle pending at, or sent
+  during, the reset is acknowledged and discarded; the source is never left
+  waiting.
+* The request flop is therefore reset through the destination: after both
+  resets (power-up) nothing is pending. Neither reset alone relies on an
+  initial value except the request/acknowledge pair at power-up, which is why
+  the destination reset is required at power-up (see `Integration
+  requirements`_).
+
+Clock-domain crossings
+======================
+
+======================  ================  =====================================================
+signal                  from -> to        how
+======================  ================  =====================================================
+boundary toggle         clk_ref->clk_sys  vox_sync_bit, change detect in the counter
+count word (22)         clk_sys->clk_ref  vox_bundle_sync: request and acknowledge through
+                                          vox_sync_bit, data held until acknowledged
+command word (58)       clk_sys->clk_ref  vox_bundle_sync, as above
+fault                   clk_ref->clk_sys  vox_sync_bit level (fault_sys, STATUS)
+in-range flag           clk_ref->clk_sys  vox_sync_bit level (STATUS)
+settings stale          clk_ref->clk_sys  vox_sync_bit level (cfg_ctrl resync)
+record FIFO pointers    both ways         Gray, vox_sync_bit per bit (vox_async_fifo)
+record FIFO storage     clk_ref->clk_sys  read only after the write pointer crossed
+rst_sys                 clk_sys->clk_ref  registered, then vox_reset_sync (FIFO write side)
+======================  ================  =====================================================
+
+No other signal crosses, and no multi-bit value crosses through plain
+synchronizers. Each level crossing changes at most once per window.
+
+Resets
+======
+
+=====================  =========================  ============================================
+reset                  while the other runs       effect
+=====================  =========================  ============================================
+rst_ref                clk_sys runs on            verdict: INIT, ``fault`` 0, in-range 0, lost
+                                                  flag 0, self-test disarmed, settings stale 1,
+                                                  active and judged sets = parameters, window
+                                                  counter W - 1, toggle 0. Both bundle
+                                                  destinations acknowledge and discard. The
+                                                  record FIFO is not touched (its records wait).
+                                                  RESTART record on release.
+rst_sys                clk_ref runs on            counter (cycle count 1, snapshot empty,
+                                                  complete 0, latest 0), cfg_ctrl (shadow and
+                                                  active = parameters, poison 0, commit count
+                                                  0, no command in flight, resync pending),
+                                                  evt_arb output, record FIFO read side, and
+                                                  through reset_sync its write side. Bundles
+                                                  in flight complete. ``fault`` is untouched.
+=====================  =========================  ============================================
+
+Consequences, each intended:
+
+* rst_ref may invert the toggle (from 1 to 0): the counter sees one more
+  boundary; its count word arrives outside WAIT and is discarded, and the
+  window ending at the first boundary after release is never judged anyway.
+  A stopped clk_sys is still caught at that first boundary's timeout.
+* After rst_ref alone the reference domain judges with the parameter set
+  while cfg_ctrl holds the committed set; the settings stale level makes
+  cfg_ctrl resend its active set (a *resync*, no record), applied at a
+  boundary like a COMMIT. A resync may be sent twice (the stale level and
+  the acknowledge cross separately); the second applies the same set again.
+  A COMMIT, CLEAR or SELFTEST taken by the destination during rst_ref is
+  discarded: the COMMIT's set still arrives through the resync; a discarded
+  CLEAR or SELFTEST gives no record, and RESTART tells software to repeat it.
+* After rst_sys, cfg_ctrl sends a resync of the parameter set once the command
+  bundle is idle, so both domains return to the parameter set. A COMMIT in
+  flight at rst_sys is applied first and gives no COMMIT record.
+* rst_sys stops the count words. A rst_sys held across a boundary for more
+  than the timeout gives LOSS: a clk_sys domain held in reset cannot vouch for
+  its clock. The first count word after rst_sys is not complete and is not
+  judged.
+* clk_sys stopped with rst_sys asserted keeps the FIFO write side in reset:
+  records are dropped without lost; ``fault`` still works.
+
+Synchronizer flops are not reset.
+
+Latency budget
+==============
+
+Let T_r and T_s be the clk_ref and clk_sys periods, B a boundary edge. The
+count path, edge by edge (late capture at either synchronizer adds one edge
+of its clock):
+
+======================  =============================================================
+edge                    what happens
+======================  =============================================================
+B (clk_ref)             toggle inverts
+e1 (clk_sys)            first clk_sys edge after B: synchronizer flop 1 samples
+S = e1+1 or e1+2        synchronizer output changes: boundary pulse during [S, S+1)
+S + 1                   snapshot slot <- count word; cycle counter <- 1
+S + 2                   count bundle: data register <- word, request inverts
+q1 (clk_ref)            first clk_ref edge after S + 2
+Q = q1+1 or q1+2        ``m_valid`` of the count bundle during [Q, Q+1)
+Q + 1                   verdict takes the word (WAIT -> JUDGE), acknowledge inverts
+Q + 2                   JUDGE: ``fault`` and the LOW/HIGH record written
+======================  =============================================================
+
+S + 2 <= B + 5 T_s, so the word is taken at edge B + a with
+``a <= floor(5 T_s / T_r) + 4``, and a verdict's ``fault`` edge comes at most
+``H = floor(5 T_s / T_r) + 5`` clk_ref edges after B, the *handshake time*
+(5 for any clk_sys faster than 5 f_ref, so at the defaults). A count is on
+time if ``a <= RESP_TIMEOUT``; a clk_sys with ``floor(5 T_s / T_r) + 4 >
+RESP_TIMEOUT`` may be timed out instead of judged (at RESP_TIMEOUT 16, below
+f_ref / 2.6, 9.6 MHz at a 25 MHz reference): it gives LOSS rather than LOW.
+
+Targets (the tests measure each):
+
+=================================================  =============================================
+figure                                             target
+=================================================  =============================================
+clk_sys changes at time t to an E at least 2       ``fault`` by t + 2 W + H clk_ref cycles (W the
+(3 with jitter) outside a limit                    window length): window k+1, the first whole
+                                                   window after t, ends before t + 2 W
+clk_sys stops (high or low, any phase) after its   ``fault`` by t + W + RESP_TIMEOUT + 4 clk_ref
+last edge t                                        cycles; the design gives t + W + RESP_TIMEOUT:
+                                                   the first boundary after t comes within W and
+                                                   its LOSS at edge B + RESP_TIMEOUT
+clk_sys with LOW + 2 <= E <= HIGH - 2, any phase,  no fault, no LOW/HIGH/LOSS record
+jitter j < 0.5
+COMMIT applied                                     at the first boundary edge in RUN at or after
+                                                   the command's ``m_valid`` (at most W + the
+                                                   bundle latency after its apply edge)
+config words accepted a cycle, no record waiting   1
+=================================================  =============================================
+
+Loss detail: at B the timeout counter loads RT - 1; a word can be taken at
+edges B+1 .. B+RT; at edge B+RT with none taken, ``fault`` <- 1 and the LOSS
+record is written. If clk_sys's last edge comes after the count word of B
+was sent, the next boundary times out instead: B + W + RT, still within
+t + W + RT since t > B.
+
+Integration requirements
+========================
+
+* Assert rst_ref and rst_sys at power-up, each for at least 4 cycles of its
+  clock, so the synchronizers settle and the bundle destinations align their
+  acknowledges (a bound assertion checks the length of each).
+* clk_ref must be independent of clk_sys (its own oscillator) and must run:
+  the monitor is only as good as its reference. A stopped clk_ref freezes
+  ``fault`` at its value.
+* A rst_sys held across a boundary for longer than RESP_TIMEOUT gives LOSS;
+  release rst_sys within one window after rst_ref at power-up, or CLEAR once
+  clk_sys is in range.
+* Software confirms every command by its record: COMMIT, CLEAR or CFG_ERROR 7,
+  SELFTEST; a RESTART record means the reference domain restarted and pending
+  commands must be repeated.
+
+Unit interfaces
+===============
+
+One module per file in ``rtl/``, prefix ``vox_fmon_``; shared constants in
+``rtl/vox_fmon_defs.vh``, which includes the common formats
+(``rtl/vox_defs.vh``). Common wrappers: ``vox_sync_bit``, ``vox_reset_sync``,
+``vox_regfile``, ``vox_async_fifo``, ``vox_bundle_sync``.
+
+===============  ========  ==========================================================================
+unit             domain    ports (beyond clocks and resets)
+===============  ========  ==========================================================================
+verdict          clk_ref   params WINDOW, LOW_LIMIT, HIGH_LIMIT, RESP_TIMEOUT; s_count
+                           valid/ready/data[22]; s_cmd valid/ready/data[58]; in wr_full; out
+                           boundary_toggle, fault, in_range, settings_stale, m_wr_valid,
+                           m_wr_data[32] (FIFO write, no ready)
+counter          clk_sys   in boundary_toggle (clk_ref level); m_count valid/ready/data[22];
+                           out latest_count[20], latest_complete
+cfg_ctrl         clk_sys   params WINDOW, LOW_LIMIT, HIGH_LIMIT, RESP_TIMEOUT, SYS_PER_REF;
+                           s_cfg valid/ready/data; m_cmd valid/ready/data[58]; in fault, in_range,
+                           settings_stale (clk_ref levels, synchronized inside), latest_count,
+                           latest_complete; out fault_sys; m_rec valid/ready/data
+evt_arb          clk_sys   s_fifo, s_cfg_rec valid/ready/data; m_evt valid/ready/data
+vox_bundle_sync  both      WIDTH; src_clk, src_rst, s valid/ready/data; dst_clk, dst_rst, m
+                           valid/ready/data
+vox_async_fifo   both      WIDTH 32, ADDR_WIDTH 2; rd_rst = rst_sys; wr_rst to nothing else
+===============  ========  ==========================================================================
+
+``m_count_ready`` of the count bundle's destination is always 1 (the verdict
+unit discards what it does not accept). Inside a domain every valid/ready pair
+follows the usual rules: valid held until ready, data stable while valid and
+not ready.
+
+Checkers
+========
+
+Each unit and the top have a bound SystemVerilog checker in
+``rtl/checkers/`` (``vox_fmon_*_chk.sv``, ``vox_bundle_sync_chk.sv``, and the
+common ``vox_async_fifo_chk.sv``), compiled into every simulation with
+``--assert`` and never synthesized:
+
+* valid/ready rules on s_cfg, m_evt and every internal stream (count word,
+  command word, config records, FIFO read side);
+* bundle: no handshake and no change of the held word or the request while a
+  word is pending, one acknowledge per request, ``m_valid`` low in
+  destination reset and only while the source still holds the word;
+* verdict: legal FSM state, boundaries only in RUN, INIT for one cycle,
+  ``fault`` raised only by a verdict (or an illegal state) and lowered only by
+  an accepted CLEAR or rst_ref, a LOSS exactly RESP_TIMEOUT edges after its
+  boundary, counts taken only inside the timeout, the active set changed only
+  whole at a boundary and only to a legal set, judged limits equal to those
+  the window ran with, record types, lost marking, no write into a full FIFO;
+* counter: restart at 1 on a pulse, increment or saturate otherwise, the slot
+  word equal to the pulse cycle's count, slot held until taken;
+* cfg_ctrl: the active set always legal and changed only whole by a COMMIT,
+  offered settings always legal, one command at a time, resync before user
+  commands, the record register never overwritten, reset values;
+* record FIFO: the common ``vox_async_fifo`` checker (Gray pointers, no write
+  when full, no read when empty);
+* top: rst_ref and rst_sys held at least 4 cycles, ``fault_sys`` equal to a
+  settled ``fault``, record types on m_evt, reset values.

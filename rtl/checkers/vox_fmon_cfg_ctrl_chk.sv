@@ -1,0 +1,182 @@
+// Bound checker for vox_fmon_cfg_ctrl: the active set is always legal and
+// changes only whole on a COMMIT send, one command at a time on the command
+// bundle, the record register never overwritten, and the s_cfg, m_cmd and
+// m_rec stream rules.
+
+module vox_fmon_cfg_ctrl_chk #(
+    parameter int WINDOW = 250,
+    parameter int LOW_LIMIT = 3800,
+    parameter int HIGH_LIMIT = 4200,
+    parameter int RESP_TIMEOUT = 16,
+    parameter int SYS_PER_REF = 16
+) (
+    input logic        clk_sys,
+    input logic        rst_sys,
+    input logic        s_cfg_valid,
+    input logic        s_cfg_ready,
+    input logic [31:0] s_cfg_data,
+    input logic        m_cmd_valid,
+    input logic        m_cmd_ready,
+    input logic [57:0] m_cmd_data,
+    input logic        m_rec_valid,
+    input logic        m_rec_ready,
+    input logic [31:0] m_rec_data,
+    input logic        word_valid_reg,
+    input logic        word_apply,
+    input logic        word_makes_record,
+    input logic        commit_send,
+    input logic        user_send,
+    input logic        resync_send,
+    input logic        commit_complete,
+    input logic        commit_inflight_reg,
+    input logic        resync_pending_reg,
+    input logic        rec_valid_reg,
+    input logic [19:0] shadow_low_reg,
+    input logic [19:0] shadow_high_reg,
+    input logic [15:0] shadow_window_reg,
+    input logic [19:0] active_low_reg,
+    input logic [19:0] active_high_reg,
+    input logic [15:0] active_window_reg
+);
+
+  `include "vox_fmon_defs.vh"
+
+  localparam int WindowMaxByCount = (COUNT_MAX_INT - 1) / SYS_PER_REF;
+  localparam int WindowMax = WindowMaxByCount < 65535 ? WindowMaxByCount : 65535;
+
+  // rst_sys at the previous edge (1 until the first edge, so that the
+  // properties that need a settled state wait), and one edge of history.
+  logic rst_prev = 1'b1;
+  logic history_ok = 1'b0;
+
+  always @(posedge clk_sys) begin
+    rst_prev   <= rst_sys;
+    history_ok <= 1'b1;
+  end
+
+  wire [3:0] rec_type = m_rec_data[EVT_TYPE_MSB:EVT_TYPE_LSB];
+
+  // ------------------------------------------------------------ settings
+  a_active_legal :
+  assert property (@(posedge clk_sys) disable iff (rst_sys || rst_prev)
+      active_low_reg >= 1 && active_low_reg < active_high_reg && active_high_reg < COUNT_MAX &&
+      int'(active_window_reg) >= RESP_TIMEOUT + WINDOW_MARGIN && int'(active_window_reg) <= WindowMax)
+  else
+    $error(
+        "cfg_ctrl: active set %0d/%0d/%0d illegal",
+        active_low_reg,
+        active_high_reg,
+        active_window_reg
+    );
+
+  a_reset_set :
+  assert property (@(posedge clk_sys) rst_sys |=>
+      int'(active_low_reg) == LOW_LIMIT && int'(active_high_reg) == HIGH_LIMIT &&
+      int'(active_window_reg) == WINDOW && int'(shadow_low_reg) == LOW_LIMIT &&
+      int'(shadow_high_reg) == HIGH_LIMIT && int'(shadow_window_reg) == WINDOW &&
+      resync_pending_reg && !commit_inflight_reg)
+  else $error("cfg_ctrl: sets after rst_sys are not the parameter set");
+
+  a_active_changes_on_commit :
+  assert property (@(posedge clk_sys) disable iff (rst_sys || rst_prev) !($stable(
+      active_low_reg
+  ) && $stable(
+      active_high_reg
+  ) && $stable(
+      active_window_reg
+  )) |-> $past(
+      user_send && commit_send
+  ))
+  else $error("cfg_ctrl: active set changed without a COMMIT");
+
+  a_commit_copies_shadow :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      user_send && commit_send |=> active_low_reg == $past(
+      shadow_low_reg
+  ) && active_high_reg == $past(
+      shadow_high_reg
+  ) && active_window_reg == $past(
+      shadow_window_reg
+  ))
+  else $error("cfg_ctrl: COMMIT did not copy the whole shadow");
+
+  a_sent_set_legal :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      m_cmd_valid && m_cmd_data[CMD_CODE_LSB+:2] == CMD_SETTINGS |->
+      m_cmd_data[CMD_LOW_LSB+:20] >= 1 &&
+      m_cmd_data[CMD_LOW_LSB+:20] < m_cmd_data[CMD_HIGH_LSB+:20] &&
+      m_cmd_data[CMD_HIGH_LSB+:20] < COUNT_MAX &&
+      int'(m_cmd_data[CMD_WINDOW_LSB+:16]) >= RESP_TIMEOUT + WINDOW_MARGIN)
+  else $error("cfg_ctrl: illegal settings %h offered", m_cmd_data);
+
+  a_command_code_legal :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      m_cmd_valid |-> m_cmd_data[CMD_CODE_LSB+:2] != 2'd3)
+  else $error("cfg_ctrl: command code 3 offered");
+
+  // ------------------------------------------------------------ commands
+  a_one_command_at_a_time :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      commit_inflight_reg |-> !user_send && !resync_send)
+  else $error("cfg_ctrl: command sent while a COMMIT is in flight");
+
+  a_resync_before_user :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) resync_pending_reg |-> !user_send)
+  else $error("cfg_ctrl: user command sent while a resync is pending");
+
+  a_m_cmd_held :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      m_cmd_valid && !m_cmd_ready |=> m_cmd_valid && $stable(
+      m_cmd_data
+  ))
+  else $error("cfg_ctrl: command withdrawn or changed before it was taken");
+
+  a_commit_record_after_send :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      commit_complete |=> m_rec_valid && rec_type == EVT_COMMIT)
+  else $error("cfg_ctrl: COMMIT completion without its record");
+
+  // ------------------------------------------------------------ s_cfg
+  a_ready_low_in_reset :
+  assert property (@(posedge clk_sys) history_ok && rst_sys && rst_prev |-> !s_cfg_ready)
+  else $error("cfg_ctrl: s_cfg_ready high under rst_sys");
+
+  a_record_register_free :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      word_apply && word_makes_record |-> !rec_valid_reg && !commit_complete)
+  else $error("cfg_ctrl: a config record would overwrite a waiting one");
+
+  a_s_cfg_valid_held :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      s_cfg_valid && !s_cfg_ready |=> s_cfg_valid && $stable(
+      s_cfg_data
+  ))
+  else $error("cfg_ctrl: s_cfg word withdrawn or changed before it was taken (source rule)");
+
+  // ------------------------------------------------------------ m_rec
+  a_rec_held :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(
+      m_rec_data
+  ))
+  else $error("cfg_ctrl: config record withdrawn or changed before it was taken");
+
+  a_rec_type_is_cfg :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      m_rec_valid |-> (rec_type == EVT_COMMIT || rec_type == EVT_CFG_ERROR ||
+      rec_type == EVT_READBACK) && !m_rec_data[EVT_LOST_BIT])
+  else $error("cfg_ctrl: malformed config record %h", m_rec_data);
+
+  a_rec_low_after_reset :
+  assert property (@(posedge clk_sys) rst_sys |=> !m_rec_valid)
+  else $error("cfg_ctrl: m_rec_valid high after a rst_sys edge");
+
+endmodule
+
+bind vox_fmon_cfg_ctrl vox_fmon_cfg_ctrl_chk #(
+    .WINDOW      (WINDOW),
+    .LOW_LIMIT   (LOW_LIMIT),
+    .HIGH_LIMIT  (HIGH_LIMIT),
+    .RESP_TIMEOUT(RESP_TIMEOUT),
+    .SYS_PER_REF (SYS_PER_REF)
+) u_cfg_ctrl_chk (.*);

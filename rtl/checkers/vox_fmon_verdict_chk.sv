@@ -1,0 +1,220 @@
+// Bound checker for vox_fmon_verdict: legal FSM states, boundaries only in
+// RUN, fault raised only by a verdict and lowered only by an accepted CLEAR,
+// a LOSS exactly RESP_TIMEOUT edges after its boundary, the active set
+// changed only whole at a boundary, and the records written into the FIFO.
+
+module vox_fmon_verdict_chk #(
+    parameter int WINDOW = 250,
+    parameter int LOW_LIMIT = 3800,
+    parameter int HIGH_LIMIT = 4200,
+    parameter int RESP_TIMEOUT = 16
+) (
+    input logic        clk_ref,
+    input logic        rst_ref,
+    input logic        s_count_valid,
+    input logic        s_count_ready,
+    input logic [21:0] s_count_data,
+    input logic        s_cmd_valid,
+    input logic        s_cmd_ready,
+    input logic [57:0] s_cmd_data,
+    input logic        wr_full,
+    input logic        boundary_toggle,
+    input logic        fault,
+    input logic        in_range,
+    input logic        settings_stale,
+    input logic        m_wr_valid,
+    input logic [31:0] m_wr_data,
+    input logic [ 2:0] state_reg,
+    input logic        boundary,
+    input logic        settings_take,
+    input logic        clear_take,
+    input logic        count_accept,
+    input logic        timed_out,
+    input logic        fault_set,
+    input logic        fault_clear,
+    input logic        record_valid,
+    input logic        lost_reg,
+    input logic [19:0] active_low_reg,
+    input logic [19:0] active_high_reg,
+    input logic [15:0] active_window_reg,
+    input logic [19:0] judged_low_reg,
+    input logic [19:0] judged_high_reg,
+    input logic [15:0] window_count_reg
+);
+
+  `include "vox_fmon_defs.vh"
+
+  // Checker bookkeeping: rst_ref at the previous edge, and clk_ref edges since
+  // the last boundary edge (saturating).
+  logic rst_prev = 1'b1;
+  int unsigned since_boundary = 0;
+
+  always @(posedge clk_ref) begin
+    rst_prev <= rst_ref;
+    if (rst_ref || boundary) since_boundary <= 0;
+    else if (since_boundary < 32'hFFFF_FFFF) since_boundary <= since_boundary + 1;
+  end
+
+  wire [ 3:0] wr_type = m_wr_data[EVT_TYPE_MSB:EVT_TYPE_LSB];
+  wire [ 6:0] wr_tag = m_wr_data[EVT_TAG_MSB:EVT_TAG_LSB];
+  wire [19:0] wr_value = m_wr_data[EVT_VALUE_MSB:EVT_VALUE_LSB];
+  wire [19:0] cmd_low = s_cmd_data[CMD_LOW_LSB+:20];
+  wire [19:0] cmd_high = s_cmd_data[CMD_HIGH_LSB+:20];
+  wire [15:0] cmd_window = s_cmd_data[CMD_WINDOW_LSB+:16];
+
+  // ------------------------------------------------------------ FSM
+  a_state_legal :
+  assert property (@(posedge clk_ref) disable iff (rst_ref || rst_prev)
+      state_reg <= VERDICT_SELFTEST)
+  else $error("verdict: illegal state %0d", state_reg);
+
+  a_boundary_in_run :
+  assert property (@(posedge clk_ref) disable iff (rst_ref) boundary |-> state_reg == VERDICT_RUN)
+  else $error("verdict: boundary in state %0d", state_reg);
+
+  a_window_counter_in_range :
+  assert property (@(posedge clk_ref) disable iff (rst_ref || rst_prev)
+      window_count_reg < active_window_reg)
+  else $error("verdict: window counter %0d, window %0d", window_count_reg, active_window_reg);
+
+  a_init_one_cycle :
+  assert property (@(posedge clk_ref) disable iff (rst_ref)
+      state_reg == VERDICT_INIT |=> state_reg == VERDICT_RUN)
+  else $error("verdict: INIT held after rst_ref");
+
+  // ------------------------------------------------------------ fault
+  a_fault_rises_on_verdict :
+  assert property (@(posedge clk_ref) disable iff (rst_ref || rst_prev) $rose(
+      fault
+  ) |-> $past(
+      fault_set
+  ))
+  else $error("verdict: fault rose without a verdict");
+
+  a_fault_falls_on_clear :
+  assert property (@(posedge clk_ref) disable iff (rst_ref || rst_prev) $fell(
+      fault
+  ) |-> $past(
+      fault_clear && in_range && state_reg == VERDICT_RUN
+  ))
+  else $error("verdict: fault fell without an accepted CLEAR");
+
+  a_fault_sticky :
+  assert property (@(posedge clk_ref) disable iff (rst_ref) fault && !fault_clear |=> fault)
+  else $error("verdict: fault dropped");
+
+  a_verdict_sets_fault :
+  assert property (@(posedge clk_ref) disable iff (rst_ref) fault_set |=> fault)
+  else $error("verdict: a verdict did not set fault");
+
+  a_fault_low_after_reset :
+  assert property (@(posedge clk_ref) rst_ref |=> !fault)
+  else $error("verdict: fault high after a rst_ref edge");
+
+  // ------------------------------------------------------------ timing
+  a_loss_at_timeout :
+  assert property (@(posedge clk_ref) disable iff (rst_ref)
+      timed_out |-> since_boundary == RESP_TIMEOUT - 1)
+  else $error("verdict: LOSS %0d edges after the boundary", since_boundary + 1);
+
+  a_count_within_timeout :
+  assert property (@(posedge clk_ref) disable iff (rst_ref)
+      count_accept |-> since_boundary < RESP_TIMEOUT)
+  else $error("verdict: count taken %0d edges after the boundary", since_boundary + 1);
+
+  a_count_always_ready :
+  assert property (@(posedge clk_ref) s_count_ready)
+  else $error("verdict: count word not acknowledged");
+
+  // ------------------------------------------------------------ settings
+  a_active_changes_at_boundary :
+  assert property (@(posedge clk_ref) disable iff (rst_ref || rst_prev) !($stable(
+      active_low_reg
+  ) && $stable(
+      active_high_reg
+  ) && $stable(
+      active_window_reg
+  )) |-> $past(
+      settings_take && boundary
+  ))
+  else $error("verdict: active set changed outside a boundary");
+
+  a_reset_set :
+  assert property (@(posedge clk_ref) rst_ref |=>
+      int'(active_low_reg) == LOW_LIMIT && int'(active_high_reg) == HIGH_LIMIT &&
+      int'(active_window_reg) == WINDOW && int'(judged_low_reg) == LOW_LIMIT &&
+      int'(judged_high_reg) == HIGH_LIMIT && int'(window_count_reg) == WINDOW - 1 &&
+      settings_stale && state_reg == VERDICT_INIT && !boundary_toggle && !in_range)
+  else $error("verdict: state after rst_ref is not the reset state");
+
+  a_settings_only_at_boundary :
+  assert property (@(posedge clk_ref) disable iff (rst_ref) settings_take |-> boundary)
+  else $error("verdict: settings taken outside a boundary");
+
+  a_settings_whole :
+  assert property (@(posedge clk_ref) disable iff (rst_ref)
+      settings_take |=> active_low_reg == $past(
+      cmd_low
+  ) && active_high_reg == $past(
+      cmd_high
+  ) && active_window_reg == $past(
+      cmd_window
+  ) && !settings_stale)
+  else $error("verdict: settings not taken whole");
+
+  a_settings_legal :
+  assert property (@(posedge clk_ref) disable iff (rst_ref)
+      settings_take |-> cmd_low >= 1 && cmd_low < cmd_high && cmd_high < COUNT_MAX &&
+      int'(cmd_window) >= RESP_TIMEOUT + WINDOW_MARGIN)
+  else $error("verdict: illegal set %0d/%0d/%0d applied", cmd_low, cmd_high, cmd_window);
+
+  a_judged_limits_of_the_window :
+  assert property (@(posedge clk_ref) disable iff (rst_ref) boundary |=> judged_low_reg == $past(
+      active_low_reg
+  ) && judged_high_reg == $past(
+      active_high_reg
+  ))
+  else $error("verdict: judged limits are not those the window ran with");
+
+  a_commands_in_run :
+  assert property (@(posedge clk_ref) s_cmd_ready |-> state_reg == VERDICT_RUN)
+  else $error("verdict: command taken outside RUN");
+
+  // ------------------------------------------------------------ records
+  a_no_write_when_full :
+  assert property (@(posedge clk_ref) m_wr_valid |-> !wr_full && !rst_ref)
+  else $error("verdict: record written into a full FIFO or under rst_ref");
+
+  a_record_types :
+  assert property (@(posedge clk_ref) m_wr_valid |->
+      wr_type == EVT_LOW || wr_type == EVT_HIGH || wr_type == EVT_LOSS || wr_type == EVT_CLEAR ||
+      wr_type == EVT_SELFTEST || wr_type == EVT_RESTART ||
+      (wr_type == EVT_CFG_ERROR && wr_tag == CFG_CLEAR[6:0] && wr_value == CFG_ERR_CLEAR_REFUSED))
+  else $error("verdict: malformed record %h", m_wr_data);
+
+  a_verdict_records :
+  assert property (@(posedge clk_ref) m_wr_valid && (wr_type == EVT_LOW || wr_type == EVT_HIGH ||
+      wr_type == EVT_LOSS) |-> fault_set)
+  else $error("verdict: verdict record %h without a fault", m_wr_data);
+
+  a_drop_marks_lost :
+  assert property (@(posedge clk_ref) disable iff (rst_ref) record_valid && wr_full |=> lost_reg)
+  else $error("verdict: dropped record not marked");
+
+  a_lost_carried :
+  assert property (@(posedge clk_ref) m_wr_valid |-> m_wr_data[EVT_LOST_BIT] == lost_reg)
+  else $error("verdict: record lost bit differs from the lost flag");
+
+  a_clear_record :
+  assert property (@(posedge clk_ref) disable iff (rst_ref)
+      clear_take |-> record_valid && (in_range == fault_clear))
+  else $error("verdict: CLEAR without its record");
+
+endmodule
+
+bind vox_fmon_verdict vox_fmon_verdict_chk #(
+    .WINDOW      (WINDOW),
+    .LOW_LIMIT   (LOW_LIMIT),
+    .HIGH_LIMIT  (HIGH_LIMIT),
+    .RESP_TIMEOUT(RESP_TIMEOUT)
+) u_verdict_chk (.*);

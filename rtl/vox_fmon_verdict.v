@@ -1,0 +1,283 @@
+// Verdict unit (clk_ref): window generator and boundary toggle, response
+// timeout, the verdict FSM that judges each window's clk_sys count against
+// the limits it ran with, the sticky fault, the reference-domain settings,
+// CLEAR and SELFTEST, and the records written into the record FIFO.
+
+module vox_fmon_verdict #(
+    parameter integer WINDOW = 250,
+    parameter integer LOW_LIMIT = 3800,
+    parameter integer HIGH_LIMIT = 4200,
+    parameter integer RESP_TIMEOUT = 16
+) (
+    input  wire        clk_ref,
+    input  wire        rst_ref,
+    input  wire        s_count_valid,
+    output wire        s_count_ready,
+    input  wire [21:0] s_count_data,
+    input  wire        s_cmd_valid,
+    output wire        s_cmd_ready,
+    input  wire [57:0] s_cmd_data,
+    input  wire        wr_full,
+    output wire        boundary_toggle,
+    output wire        fault,
+    output wire        in_range,
+    output wire        settings_stale,
+    output wire        m_wr_valid,
+    output wire [31:0] m_wr_data
+);
+
+  `include "vox_fmon_defs.vh"
+
+  localparam integer TAG_WIDTH = EVT_TAG_MSB - EVT_TAG_LSB + 1;
+  localparam integer VALUE_WIDTH = EVT_VALUE_MSB - EVT_VALUE_LSB + 1;
+  localparam [COUNT_WIDTH-1:0] RESET_LOW = LOW_LIMIT[COUNT_WIDTH-1:0];
+  localparam [COUNT_WIDTH-1:0] RESET_HIGH = HIGH_LIMIT[COUNT_WIDTH-1:0];
+  localparam [WINDOW_WIDTH-1:0] RESET_WINDOW = WINDOW[WINDOW_WIDTH-1:0];
+  localparam [WINDOW_WIDTH-1:0] WINDOW_ONE = 1;
+  localparam [TIMEOUT_WIDTH-1:0] TIMEOUT_ONE = 1;
+  localparam [TIMEOUT_WIDTH-1:0] TIMEOUT_LOAD = RESP_TIMEOUT[TIMEOUT_WIDTH-1:0] - TIMEOUT_ONE;
+  localparam [VALUE_WIDTH-1:0] LOSS_VALUE = RESP_TIMEOUT[VALUE_WIDTH-1:0];
+  localparam [TAG_WIDTH-1:0] ZERO_TAG = 0;
+  localparam [VALUE_WIDTH-1:0] ZERO_VALUE = 0;
+  localparam [TAG_WIDTH-1:0] CLEAR_TAG = CFG_CLEAR[TAG_WIDTH-1:0];
+
+  // The unit relies on these ranges; the top level checks them too, this
+  // keeps the unit safe when instanced alone.
+  generate
+    if (RESP_TIMEOUT < MIN_RESP_TIMEOUT || RESP_TIMEOUT > MAX_RESP_TIMEOUT) begin : g_bad_timeout
+      vox_fmon_param_error_resp_timeout_must_be_8_to_255 u_param_error ();
+    end
+    if (WINDOW < RESP_TIMEOUT + WINDOW_MARGIN || WINDOW > (1 << WINDOW_WIDTH) - 1)
+    begin : g_bad_window
+      vox_fmon_param_error_window_must_be_resp_timeout_plus_8_to_65535 u_param_error ();
+    end
+    if (LOW_LIMIT < 1 || LOW_LIMIT >= HIGH_LIMIT || HIGH_LIMIT > COUNT_MAX_INT - 1)
+    begin : g_bad_limits
+      vox_fmon_param_error_limits_must_be_1_le_low_lt_high_le_1048574 u_param_error ();
+    end
+  endgenerate
+
+  // ------------------------------------------------------------ state
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
+  reg [WINDOW_WIDTH-1:0] window_count_reg;
+  reg toggle_reg;
+  reg [TIMEOUT_WIDTH-1:0] wait_count_reg;
+  reg [COUNT_WIDTH-1:0] active_low_reg;
+  reg [COUNT_WIDTH-1:0] active_high_reg;
+  reg [WINDOW_WIDTH-1:0] active_window_reg;
+  reg [COUNT_WIDTH-1:0] judged_low_reg;
+  reg [COUNT_WIDTH-1:0] judged_high_reg;
+  // partial: the running window began before rst_ref released; awaited
+  // partial: the window whose count is awaited did.
+  reg partial_reg;
+  reg awaited_partial_reg;
+  reg [COUNT_WIDTH-1:0] count_reg;
+  reg [COUNT_WIDTH-1:0] judged_count_reg;
+  reg fault_reg;
+  reg in_range_reg;
+  reg armed_reg;
+  reg stale_reg;
+  reg lost_reg;
+
+  // ------------------------------------------------------------ window
+  wire boundary = (window_count_reg == {WINDOW_WIDTH{1'b0}});
+
+  // ------------------------------------------------------------ commands
+  wire [1:0] cmd_code = s_cmd_data[CMD_CODE_LSB+:2];
+  wire [COUNT_WIDTH-1:0] cmd_low = s_cmd_data[CMD_LOW_LSB+:COUNT_WIDTH];
+  wire [COUNT_WIDTH-1:0] cmd_high = s_cmd_data[CMD_HIGH_LSB+:COUNT_WIDTH];
+  wire [WINDOW_WIDTH-1:0] cmd_window = s_cmd_data[CMD_WINDOW_LSB+:WINDOW_WIDTH];
+  wire in_run = (state_reg == VERDICT_RUN);
+
+  // Settings wait for a boundary, so the window that starts there is the
+  // first to run with them; CLEAR and SELFTEST are taken at once, but only in
+  // RUN, where no verdict can come in the same cycle.
+  assign s_cmd_ready = in_run && (cmd_code != CMD_SETTINGS || boundary);
+
+  wire cmd_take = s_cmd_valid && s_cmd_ready;
+  wire settings_take = cmd_take && (cmd_code == CMD_SETTINGS);
+  wire clear_take = cmd_take && (cmd_code == CMD_CLEAR);
+  wire selftest_take = cmd_take && (cmd_code == CMD_SELFTEST);
+
+  // ------------------------------------------------------------ counts
+  // Every count word is acknowledged; only one in WAIT whose parity matches
+  // the current toggle belongs to the window that just ended.
+  assign s_count_ready = 1'b1;
+
+  wire [COUNT_WIDTH-1:0] word_count = s_count_data[COUNT_WIDTH-1:0];
+  wire word_parity = s_count_data[COUNT_WORD_PARITY_BIT];
+  wire word_complete = s_count_data[COUNT_WORD_COMPLETE_BIT];
+  wire in_wait = (state_reg == VERDICT_WAIT);
+  wire count_accept = in_wait && s_count_valid && (word_parity == toggle_reg);
+  wire count_judged = word_complete && !awaited_partial_reg;
+  wire timed_out = in_wait && !count_accept && (wait_count_reg == {TIMEOUT_WIDTH{1'b0}});
+
+  // ------------------------------------------------------------ compare
+  // One pair of comparators serves the verdict and the self-test, which
+  // swaps their limits: the self-test exercises the very gates that judge.
+  wire in_selftest = (state_reg == VERDICT_SELFTEST);
+  wire in_judge = (state_reg == VERDICT_JUDGE);
+  wire [COUNT_WIDTH-1:0] compare_low = in_selftest ? judged_high_reg : judged_low_reg;
+  wire [COUNT_WIDTH-1:0] compare_high = in_selftest ? judged_low_reg : judged_high_reg;
+  wire count_below = (count_reg < compare_low);
+  wire count_above = (count_reg > compare_high);
+  wire count_outside = count_below || count_above;
+  wire judge_out = in_judge && count_outside;
+  wire selftest_fail = in_selftest && !count_outside;
+  // A state code outside the five is an upset: the monitor can no longer
+  // vouch for its verdicts.
+  wire state_illegal = (state_reg > VERDICT_SELFTEST);
+
+  always @* begin
+    state_next = state_reg;
+    case (state_reg)
+      VERDICT_INIT: state_next = VERDICT_RUN;
+      VERDICT_RUN: begin
+        if (boundary) begin
+          state_next = VERDICT_WAIT;
+        end
+      end
+      VERDICT_WAIT: begin
+        if (count_accept) begin
+          state_next = count_judged ? VERDICT_JUDGE : VERDICT_RUN;
+        end else if (timed_out) begin
+          state_next = VERDICT_RUN;
+        end
+      end
+      VERDICT_JUDGE: state_next = armed_reg ? VERDICT_SELFTEST : VERDICT_RUN;
+      default: state_next = VERDICT_RUN;
+    endcase
+  end
+
+  // ------------------------------------------------------------ records
+  reg                   record_valid;
+  reg [            3:0] record_type;
+  reg [  TAG_WIDTH-1:0] record_tag;
+  reg [VALUE_WIDTH-1:0] record_value;
+
+  always @* begin
+    record_valid = 1'b0;
+    record_type  = EVT_RESTART;
+    record_tag   = ZERO_TAG;
+    record_value = ZERO_VALUE;
+    if (state_reg == VERDICT_INIT) begin
+      record_valid = 1'b1;
+    end else if (clear_take) begin
+      record_valid = 1'b1;
+      if (in_range_reg) begin
+        record_type  = EVT_CLEAR;
+        record_value = judged_count_reg;
+      end else begin
+        record_type  = EVT_CFG_ERROR;
+        record_tag   = CLEAR_TAG;
+        record_value = CFG_ERR_CLEAR_REFUSED;
+      end
+    end else if (timed_out) begin
+      record_valid = 1'b1;
+      record_type  = EVT_LOSS;
+      record_value = LOSS_VALUE;
+    end else if (judge_out) begin
+      record_valid = 1'b1;
+      record_type  = count_below ? EVT_LOW : EVT_HIGH;
+      record_value = count_reg;
+    end else if (in_selftest) begin
+      record_valid                   = 1'b1;
+      record_type                    = EVT_SELFTEST;
+      record_tag[SELFTEST_FAIL_BIT]  = !count_outside;
+      record_tag[SELFTEST_BELOW_BIT] = count_below;
+      record_tag[SELFTEST_ABOVE_BIT] = count_above;
+      record_value                   = count_reg;
+    end
+  end
+
+  // The FIFO cannot hold the verdict domain back: a record that finds it
+  // full is dropped and marks the next one written. INIT holds through
+  // rst_ref, but its RESTART record belongs to the cycle after it.
+  wire record_write = record_valid && !wr_full && !rst_ref;
+
+  // ------------------------------------------------------------ fault
+  // Set wins over clear, though the two never meet: CLEAR is taken in RUN
+  // only, and verdicts come in WAIT, JUDGE and SELFTEST.
+  wire fault_set = timed_out || judge_out || selftest_fail || state_illegal;
+  wire fault_clear = clear_take && in_range_reg;
+
+  always @(posedge clk_ref) begin
+    if (rst_ref) begin
+      state_reg           <= VERDICT_INIT;
+      window_count_reg    <= RESET_WINDOW - WINDOW_ONE;
+      toggle_reg          <= 1'b0;
+      wait_count_reg      <= TIMEOUT_LOAD;
+      active_low_reg      <= RESET_LOW;
+      active_high_reg     <= RESET_HIGH;
+      active_window_reg   <= RESET_WINDOW;
+      judged_low_reg      <= RESET_LOW;
+      judged_high_reg     <= RESET_HIGH;
+      partial_reg         <= 1'b1;
+      awaited_partial_reg <= 1'b1;
+      count_reg           <= {COUNT_WIDTH{1'b0}};
+      judged_count_reg    <= {COUNT_WIDTH{1'b0}};
+      fault_reg           <= 1'b0;
+      in_range_reg        <= 1'b0;
+      armed_reg           <= 1'b0;
+      stale_reg           <= 1'b1;
+      lost_reg            <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      if (boundary) begin
+        toggle_reg          <= ~toggle_reg;
+        judged_low_reg      <= active_low_reg;
+        judged_high_reg     <= active_high_reg;
+        awaited_partial_reg <= partial_reg;
+        partial_reg         <= 1'b0;
+        wait_count_reg      <= TIMEOUT_LOAD;
+        if (settings_take) begin
+          window_count_reg  <= cmd_window - WINDOW_ONE;
+          active_low_reg    <= cmd_low;
+          active_high_reg   <= cmd_high;
+          active_window_reg <= cmd_window;
+          stale_reg         <= 1'b0;
+        end else begin
+          window_count_reg <= active_window_reg - WINDOW_ONE;
+        end
+      end else begin
+        window_count_reg <= window_count_reg - WINDOW_ONE;
+        if (in_wait) begin
+          wait_count_reg <= wait_count_reg - TIMEOUT_ONE;
+        end
+      end
+      if (count_accept) begin
+        count_reg <= word_count;
+      end
+      if (in_judge) begin
+        judged_count_reg <= count_reg;
+        in_range_reg     <= !count_outside;
+      end else if (timed_out || selftest_fail || state_illegal) begin
+        in_range_reg <= 1'b0;
+      end
+      if (selftest_take) begin
+        armed_reg <= 1'b1;
+      end else if (in_selftest) begin
+        armed_reg <= 1'b0;
+      end
+      if (fault_set) begin
+        fault_reg <= 1'b1;
+      end else if (fault_clear) begin
+        fault_reg <= 1'b0;
+      end
+      if (record_write) begin
+        lost_reg <= 1'b0;
+      end else if (record_valid) begin
+        lost_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign boundary_toggle = toggle_reg;
+  assign fault           = fault_reg;
+  assign in_range        = in_range_reg;
+  assign settings_stale  = stale_reg;
+  assign m_wr_valid      = record_write;
+  assign m_wr_data       = {record_type, lost_reg, record_tag, record_value};
+
+endmodule
