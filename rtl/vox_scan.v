@@ -115,6 +115,9 @@ module vox_scan #(
   // clk_sys-domain nets
   wire guard_override;
   wire cfg_lock;
+  wire [1:0] guard_state;
+  wire guard_owned;
+  wire [STALL_COUNT_WIDTH-1:0] stall_count;
   wire [N_BIDIR-1:0] safe_o;
   wire [N_BIDIR-1:0] safe_oe;
   wire [STALL_COUNT_WIDTH-1:0] stall_threshold;
@@ -247,6 +250,9 @@ module vox_scan #(
       .guard_override (guard_override),
       .guard_tripped  (guard_tripped),
       .cfg_lock       (cfg_lock),
+      .guard_state    (guard_state),
+      .guard_owned    (guard_owned),
+      .stall_count    (stall_count),
       .m_rec_valid    (guard_rec_valid),
       .m_rec_ready    (guard_rec_ready),
       .m_rec_data     (guard_rec_data)
@@ -264,6 +270,9 @@ module vox_scan #(
       .s_cfg_ready    (s_cfg_ready),
       .s_cfg_data     (s_cfg_data),
       .cfg_lock       (cfg_lock),
+      .guard_state    (guard_state),
+      .guard_owned    (guard_owned),
+      .stall_count    (stall_count),
       .safe_o         (safe_o),
       .safe_oe        (safe_oe),
       .stall_threshold(stall_threshold),

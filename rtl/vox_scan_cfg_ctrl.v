@@ -1,6 +1,7 @@
 // Configuration controller: parses s_cfg words into a shadow set, commits the
 // shadow into the active safe set and stall threshold in one clk_sys cycle
-// when the guard allows it, and reports COMMIT, CFG_ERROR and READBACK records.
+// when the guard allows it, reads back either set and the read-only STATUS
+// and counts, and reports COMMIT, CFG_ERROR and READBACK records.
 
 module vox_scan_cfg_ctrl #(
     parameter integer N_BIDIR = 16,
@@ -14,6 +15,9 @@ module vox_scan_cfg_ctrl #(
     output wire               s_cfg_ready,
     input  wire [       31:0] s_cfg_data,
     input  wire               cfg_lock,
+    input  wire [        1:0] guard_state,
+    input  wire               guard_owned,
+    input  wire [       19:0] stall_count,
     output wire [N_BIDIR-1:0] safe_o,
     output wire [N_BIDIR-1:0] safe_oe,
     output wire [       19:0] stall_threshold,
@@ -54,12 +58,16 @@ module vox_scan_cfg_ctrl #(
   wire [7:0] word_index = word_reg[CFG_INDEX_MSB:CFG_INDEX_LSB];
   wire [WORD_VALUE_WIDTH-1:0] word_value = word_reg[CFG_VALUE_MSB:CFG_VALUE_LSB];
   wire word_is_read = word_index[CFG_READ_BIT];
-  wire [FIELD_WIDTH-1:0] word_field = word_index[FIELD_WIDTH-1:0];
+  // In a READ, index bit 6 selects the shadow set; in a write it marks the
+  // commands, which are not fields.
+  wire word_is_shadow_read = word_is_read && word_index[CFG_SHADOW_BIT];
+  wire word_names_field = word_is_read || !word_index[CFG_SHADOW_BIT];
+  // The record tag: the field, with bit 6 set for a shadow READ.
+  wire [FIELD_WIDTH-1:0] word_tag = word_index[FIELD_WIDTH-1:0];
+  wire [7:0] word_field = {2'b00, word_index[CFG_SHADOW_BIT-1:0]};
   wire [BANK_SEL_WIDTH-1:0] word_bank = word_field[BANK_SEL_WIDTH-1:0];
-  // Field with the bank number cleared, as an index of the write map.
-  wire [7:0] word_field_base = {
-    1'b0, word_field[FIELD_WIDTH-1:BANK_SEL_WIDTH], {BANK_SEL_WIDTH{1'b0}}
-  };
+  // Field with the bank number cleared, as an index of the field map.
+  wire [7:0] word_field_base = {word_field[7:BANK_SEL_WIDTH], {BANK_SEL_WIDTH{1'b0}}};
 
   // ------------------------------------------------------------ state
   reg [N_BIDIR-1:0] shadow_o_reg;
@@ -73,31 +81,44 @@ module vox_scan_cfg_ctrl #(
   reg rec_valid_reg;
   reg [31:0] rec_data_reg;
 
+  // The set a READ reads: the shadow for a shadow READ, else the active set.
+  wire [N_BIDIR-1:0] read_o_set = word_is_shadow_read ? shadow_o_reg : active_o_reg;
+  wire [N_BIDIR-1:0] read_oe_set = word_is_shadow_read ? shadow_oe_reg : active_oe_reg;
+  wire [STALL_COUNT_WIDTH-1:0] read_threshold_set =
+      word_is_shadow_read ? shadow_threshold_reg : active_threshold_reg;
+
   reg [PADDED_PINS-1:0] pin_exists;
-  reg [PADDED_PINS-1:0] active_o_padded;
-  reg [PADDED_PINS-1:0] active_oe_padded;
+  reg [PADDED_PINS-1:0] read_o_padded;
+  reg [PADDED_PINS-1:0] read_oe_padded;
 
   always @* begin
     pin_exists = {PADDED_PINS{1'b0}};
     pin_exists[N_BIDIR-1:0] = {N_BIDIR{1'b1}};
-    active_o_padded = {PADDED_PINS{1'b0}};
-    active_o_padded[N_BIDIR-1:0] = active_o_reg;
-    active_oe_padded = {PADDED_PINS{1'b0}};
-    active_oe_padded[N_BIDIR-1:0] = active_oe_reg;
+    read_o_padded = {PADDED_PINS{1'b0}};
+    read_o_padded[N_BIDIR-1:0] = read_o_set;
+    read_oe_padded = {PADDED_PINS{1'b0}};
+    read_oe_padded[N_BIDIR-1:0] = read_oe_set;
   end
 
   // ------------------------------------------------------------ word decode
   wire [CFG_BANK_WIDTH-1:0] bank_pins = pin_exists[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
   wire bank_in_range = ({1'b0, word_bank} < N_BANKS[BANK_SEL_WIDTH:0]);
-  wire field_is_bank_o = (word_field_base == CFG_SAFE_O_BASE) && bank_in_range;
-  wire field_is_bank_oe = (word_field_base == CFG_SAFE_OE_BASE) && bank_in_range;
-  wire field_is_threshold = ({1'b0, word_field} == CFG_THRESHOLD);
+  wire field_is_bank_o = word_names_field && (word_field_base == CFG_SAFE_O_BASE) && bank_in_range;
+  wire field_is_bank_oe = word_names_field && (word_field_base == CFG_SAFE_OE_BASE) && bank_in_range;
+  wire field_is_threshold = word_names_field && (word_field == CFG_THRESHOLD);
   wire field_is_bank = field_is_bank_o || field_is_bank_oe;
-  // COMMIT and DISCARD are commands, not fields: a READ of them is unknown.
+  wire field_is_status = word_names_field && (word_field == CFG_STATUS);
+  wire field_is_commit_count = word_names_field && (word_field == CFG_COMMIT_COUNT);
+  wire field_is_stall_count = word_names_field && (word_field == CFG_STALL_COUNT);
+  wire field_is_read_only = field_is_status || field_is_commit_count || field_is_stall_count;
   wire word_is_commit = (word_index == CFG_COMMIT);
   wire word_is_discard = (word_index == CFG_DISCARD);
 
-  wire index_ok = field_is_bank || field_is_threshold || word_is_commit || word_is_discard;
+  // The read-only fields have no shadow and cannot be written: only an active
+  // READ names them.
+  wire read_only_ok = field_is_read_only && word_is_read && !word_is_shadow_read;
+  wire index_ok = field_is_bank || field_is_threshold || read_only_ok || word_is_commit ||
+      word_is_discard;
 
   // Bits outside a field must be 0: above a bank's 16 pins, beyond N_BIDIR
   // in the last bank, above the 20-bit threshold, and anywhere in a command
@@ -145,16 +166,36 @@ module vox_scan_cfg_ctrl #(
     end
   end
 
+  // STATUS: guard state, lock, poison and ownership as they stand in the
+  // cycle the READ is applied.
+  reg [RECORD_VALUE_WIDTH-1:0] status_value;
+
+  always @* begin
+    status_value = {RECORD_VALUE_WIDTH{1'b0}};
+    status_value[STATUS_GUARD_STATE_MSB:STATUS_GUARD_STATE_LSB] = guard_state;
+    status_value[STATUS_CFG_LOCK_BIT] = cfg_lock;
+    status_value[STATUS_POISONED_BIT] = poison_reg;
+    status_value[STATUS_OWNED_BIT] = guard_owned;
+  end
+
+  // Every source is a flop or a gate of flops and every select comes from the
+  // input register, so the value mux sits between two register stages.
   reg [RECORD_VALUE_WIDTH-1:0] read_value;
 
   always @* begin
     read_value = {RECORD_VALUE_WIDTH{1'b0}};
     if (field_is_bank_o) begin
-      read_value[CFG_BANK_WIDTH-1:0] = active_o_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+      read_value[CFG_BANK_WIDTH-1:0] = read_o_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
     end else if (field_is_bank_oe) begin
-      read_value[CFG_BANK_WIDTH-1:0] = active_oe_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+      read_value[CFG_BANK_WIDTH-1:0] = read_oe_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+    end else if (field_is_status) begin
+      read_value = status_value;
+    end else if (field_is_commit_count) begin
+      read_value = commit_count_reg;
+    end else if (field_is_stall_count) begin
+      read_value[STALL_COUNT_WIDTH-1:0] = stall_count;
     end else begin
-      read_value[STALL_COUNT_WIDTH-1:0] = active_threshold_reg;
+      read_value[STALL_COUNT_WIDTH-1:0] = read_threshold_set;
     end
   end
 
@@ -166,9 +207,9 @@ module vox_scan_cfg_ctrl #(
     if (commit_fire) begin
       record_next = {EVT_COMMIT, 1'b0, COMMIT_TAG, commit_count_next};
     end else if (word_readback) begin
-      record_next = {EVT_READBACK, 1'b0, word_field, read_value};
+      record_next = {EVT_READBACK, 1'b0, word_tag, read_value};
     end else begin
-      record_next = {EVT_CFG_ERROR, 1'b0, word_field, error_code};
+      record_next = {EVT_CFG_ERROR, 1'b0, word_tag, error_code};
     end
   end
 

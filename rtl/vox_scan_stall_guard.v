@@ -1,6 +1,7 @@
 // Stall guard: watches TCK activity while EXTEST owns the pins and forces the
 // configured safe set when TCK stops for the active threshold. Also holds the
-// pending TRIP and RELEASE records for evt_arb.
+// pending TRIP and RELEASE records for evt_arb and shows its state, the owned
+// level and the stall counter to cfg_ctrl for the STATUS and count READs.
 
 module vox_scan_stall_guard (
     input  wire        clk_sys,
@@ -12,6 +13,9 @@ module vox_scan_stall_guard (
     output wire        guard_override,
     output wire        guard_tripped,
     output wire        cfg_lock,
+    output wire [ 1:0] guard_state,
+    output wire        guard_owned,
+    output wire [19:0] stall_count,
     output wire        m_rec_valid,
     input  wire        m_rec_ready,
     output wire [31:0] m_rec_data
@@ -173,6 +177,9 @@ module vox_scan_stall_guard (
   assign guard_override = guard_override_reg;
   assign guard_tripped  = guard_tripped_reg;
   assign cfg_lock       = owned | (state_reg != GUARD_IDLE);
+  assign guard_state    = state_reg;
+  assign guard_owned    = owned;
+  assign stall_count    = stall_count_reg;
 
   // ------------------------------------------------------------ records
   // One slot per record type and an order bit; the older occupied slot is

@@ -1,6 +1,6 @@
-// Bound checker for vox_scan_cfg_ctrl: the active set changes only whole and
-// only in a commit cycle, ready against the record register, the s_cfg and
-// m_rec stream rules and the reset values.
+// Bound checker for vox_scan_cfg_ctrl: the active set changes only whole, only
+// in a commit cycle and never while locked; READ values and errors, ready
+// against the record register, the s_cfg and m_rec stream rules, reset values.
 
 module vox_scan_cfg_ctrl_chk #(
     parameter int N_BIDIR = 16,
@@ -14,6 +14,9 @@ module vox_scan_cfg_ctrl_chk #(
     input logic               s_cfg_ready,
     input logic [       31:0] s_cfg_data,
     input logic               cfg_lock,
+    input logic [        1:0] guard_state,
+    input logic               guard_owned,
+    input logic [       19:0] stall_count,
     input logic [N_BIDIR-1:0] safe_o,
     input logic [N_BIDIR-1:0] safe_oe,
     input logic [       19:0] stall_threshold,
@@ -21,6 +24,7 @@ module vox_scan_cfg_ctrl_chk #(
     input logic               m_rec_ready,
     input logic [       31:0] m_rec_data,
     input logic               word_valid_reg,
+    input logic [       31:0] word_reg,
     input logic               word_makes_record,
     input logic               commit_fire,
     input logic [N_BIDIR-1:0] shadow_o_reg,
@@ -30,7 +34,8 @@ module vox_scan_cfg_ctrl_chk #(
     input logic [N_BIDIR-1:0] active_oe_next,
     input logic [       19:0] active_threshold_next,
     input logic               rec_valid_reg,
-    input logic               poison_reg
+    input logic               poison_reg,
+    input logic [       19:0] commit_count_reg
 );
 
   `include "vox_scan_defs.vh"
@@ -65,6 +70,10 @@ module vox_scan_cfg_ctrl_chk #(
                    !cfg_lock && !poison_reg && word_valid_reg)
   else $error("cfg_ctrl: commit with cfg_lock=%0b poison=%0b", cfg_lock, poison_reg);
 
+  a_active_never_changes_locked :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) !(cfg_lock && active_changes))
+  else $error("cfg_ctrl: active set changes while cfg_lock");
+
   // Sampled-value forms on the outputs themselves.
   a_outputs_change_only_after_commit :
   assert property (@(posedge clk_sys) disable iff (rst_sys) history_ok && !$past(
@@ -90,6 +99,16 @@ module vox_scan_cfg_ctrl_chk #(
   ))
   else $error("cfg_ctrl: active set after commit differs from the shadow");
 
+  a_outputs_stable_while_locked :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) cfg_lock |=> $stable(
+      safe_o
+  ) && $stable(
+      safe_oe
+  ) && $stable(
+      stall_threshold
+  ))
+  else $error("cfg_ctrl: safe set or threshold changed after a cycle with cfg_lock");
+
   a_reset_values :
   assert property (@(posedge clk_sys) history_ok && $past(
       rst_sys
@@ -108,6 +127,152 @@ module vox_scan_cfg_ctrl_chk #(
       rst_sys
   ) |-> stall_threshold >= STALL_MIN_THRESHOLD)
   else $error("cfg_ctrl: active threshold %0d below the minimum", stall_threshold);
+
+  // ------------------------------------------------------------ READ
+  // The word in the input register, decoded from the specification's field
+  // table here rather than taken from the design's decode.
+  localparam int N_BANKS = (N_BIDIR + CFG_BANK_WIDTH - 1) / CFG_BANK_WIDTH;
+  localparam int PADDED_PINS = CFG_MAX_BANKS * CFG_BANK_WIDTH;
+
+  wire [7:0] applied_index = word_reg[CFG_INDEX_MSB:CFG_INDEX_LSB];
+  wire [23:0] applied_value = word_reg[CFG_VALUE_MSB:CFG_VALUE_LSB];
+  wire [6:0] applied_tag = applied_index[6:0];
+  wire [7:0] applied_field = {2'b00, applied_index[5:0]};
+  wire [3:0] applied_bank = applied_index[3:0];
+  wire applied_read = word_valid_reg && applied_index[CFG_READ_BIT];
+  wire applied_shadow = applied_index[CFG_SHADOW_BIT];
+  wire field_bank = (applied_field < CFG_THRESHOLD) && (int'(applied_bank) < N_BANKS);
+  wire field_threshold = (applied_field == CFG_THRESHOLD);
+  wire field_status = (applied_field == CFG_STATUS);
+  wire field_commit_count = (applied_field == CFG_COMMIT_COUNT);
+  wire field_stall_count = (applied_field == CFG_STALL_COUNT);
+  wire field_read_only = field_status || field_commit_count || field_stall_count;
+  // Only the writable fields have a shadow.
+  wire read_field_known = field_bank || field_threshold || (field_read_only && !applied_shadow);
+  wire read_ok = applied_read && read_field_known && (applied_value == '0);
+  wire write_read_only = word_valid_reg && !applied_index[CFG_READ_BIT] &&
+      !applied_index[CFG_SHADOW_BIT] && field_read_only;
+
+  function automatic logic [19:0] bank_bits(input logic [N_BIDIR-1:0] pins, input logic [3:0] bank);
+    logic [PADDED_PINS-1:0] padded = '0;
+    padded[N_BIDIR-1:0] = pins;
+    return {4'd0, padded[int'(bank)*CFG_BANK_WIDTH+:CFG_BANK_WIDTH]};
+  endfunction
+
+  logic [19:0] expected_read;
+
+  always_comb begin
+    if (field_bank && applied_field < CFG_SAFE_OE_BASE) begin
+      expected_read = bank_bits(applied_shadow ? shadow_o_reg : safe_o, applied_bank);
+    end else if (field_bank) begin
+      expected_read = bank_bits(applied_shadow ? shadow_oe_reg : safe_oe, applied_bank);
+    end else if (field_threshold) begin
+      expected_read = applied_shadow ? shadow_threshold_reg : stall_threshold;
+    end else if (field_status) begin
+      // Bit order of the specification's STATUS table.
+      expected_read = {15'd0, guard_owned, poison_reg, cfg_lock, guard_state};
+    end else if (field_commit_count) begin
+      expected_read = commit_count_reg;
+    end else begin
+      expected_read = stall_count;
+    end
+  end
+
+  // The value is sampled on the edge that applies the READ.
+  a_active_readback :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) read_ok && !applied_shadow |=>
+                   m_rec_valid && m_rec_data == {EVT_READBACK, 1'b0, $past(
+      applied_tag
+  ), $past(
+      expected_read
+  )})
+  else
+    $error(
+        "cfg_ctrl: READ %h gave %h, expected value %h",
+        $past(
+            word_reg
+        ),
+        m_rec_data,
+        $past(
+            expected_read
+        )
+    );
+
+  a_shadow_readback :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) read_ok && applied_shadow |=>
+                   m_rec_valid && m_rec_data == {EVT_READBACK, 1'b0, $past(
+      applied_tag
+  ), $past(
+      expected_read
+  )})
+  else
+    $error(
+        "cfg_ctrl: shadow READ %h gave %h, shadow held %h",
+        $past(
+            word_reg
+        ),
+        m_rec_data,
+        $past(
+            expected_read
+        )
+    );
+
+  a_status_fields :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) read_ok && field_status |=>
+                   m_rec_data[STATUS_GUARD_STATE_MSB:STATUS_GUARD_STATE_LSB] == $past(
+      guard_state
+  ) && m_rec_data[STATUS_CFG_LOCK_BIT] == $past(
+      cfg_lock
+  ) && m_rec_data[STATUS_POISONED_BIT] == $past(
+      poison_reg
+  ) && m_rec_data[STATUS_OWNED_BIT] == $past(
+      guard_owned
+  ) && m_rec_data[EVT_VALUE_MSB:STATUS_OWNED_BIT+1] == '0)
+  else $error("cfg_ctrl: STATUS READ gave %h", m_rec_data);
+
+  a_read_error_code :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) applied_read && !read_ok |=>
+                   m_rec_valid && poison_reg && m_rec_data == {EVT_CFG_ERROR, 1'b0, $past(
+      applied_tag
+  ), $past(
+      read_field_known
+  ) ? CFG_ERR_BAD_VALUE : CFG_ERR_BAD_INDEX})
+  else $error("cfg_ctrl: bad READ %h gave %h", $past(word_reg), m_rec_data);
+
+  a_read_changes_nothing :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) applied_read |=> $stable(
+      shadow_o_reg
+  ) && $stable(
+      shadow_oe_reg
+  ) && $stable(
+      shadow_threshold_reg
+  ) && $stable(
+      safe_o
+  ) && $stable(
+      safe_oe
+  ) && $stable(
+      stall_threshold
+  ) && $stable(
+      commit_count_reg
+  ) && poison_reg == ($past(
+      poison_reg
+  ) || !$past(
+      read_ok
+  )))
+  else $error("cfg_ctrl: READ %h changed the config state", $past(word_reg));
+
+  a_read_only_write_rejected :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) write_read_only |=>
+                   m_rec_valid && poison_reg && m_rec_data == {EVT_CFG_ERROR, 1'b0, $past(
+      applied_tag
+  ), CFG_ERR_BAD_INDEX} && $stable(
+      shadow_o_reg
+  ) && $stable(
+      shadow_oe_reg
+  ) && $stable(
+      shadow_threshold_reg
+  ))
+  else $error("cfg_ctrl: write %h of a read-only field gave %h", $past(word_reg), m_rec_data);
 
   // ------------------------------------------------------------ s_cfg
   a_ready_low_while_record :

@@ -1,6 +1,6 @@
 // Bound checker for vox_scan_stall_guard: override and status against the FSM,
-// release only through Test-Logic-Reset, stall counter and trip decision,
-// record stream rules and the rst_sys minimum hold.
+// release only through Test-Logic-Reset, stall counter and trip decision, the
+// STATUS outputs, record stream rules and the rst_sys minimum hold.
 
 module vox_scan_stall_guard_chk (
     input logic        clk_sys,
@@ -9,10 +9,14 @@ module vox_scan_stall_guard_chk (
     input logic        guard_override,
     input logic        guard_tripped,
     input logic        cfg_lock,
+    input logic [ 1:0] guard_state,
+    input logic        guard_owned,
+    input logic [19:0] stall_count,
     input logic        m_rec_valid,
     input logic        m_rec_ready,
     input logic [31:0] m_rec_data,
     input logic        owned,
+    input logic        extest_sync,
     input logic        tlr_sync,
     input logic        activity_pulse,
     input logic [19:0] stall_count_reg,
@@ -65,6 +69,33 @@ module vox_scan_stall_guard_chk (
                    guard_override |-> (state_reg == GUARD_TRIPPED || state_reg == GUARD_INIT))
   else $error("stall_guard: guard_override set in state %0d", state_reg);
 
+  // Previous-edge samples, for properties written as one expression.
+  logic rst_sys_past;
+  logic owned_past;
+
+  always @(posedge clk_sys) begin
+    rst_sys_past <= rst_sys;
+    owned_past   <= owned;
+  end
+
+  // The override comes only from TRIPPED or, loaded under rst_sys, from the
+  // owned level: one-expression form for the formal flow, then the
+  // sampled-value form.
+  a_override_source :
+  assert property (@(posedge clk_sys) !history_ok || !guard_override ||
+                   state_reg == GUARD_TRIPPED ||
+                   (state_reg == GUARD_INIT && rst_sys_past && owned_past))
+  else $error("stall_guard: guard_override set in state %0d outside TRIPPED", state_reg);
+
+  a_override_source_seq :
+  assert property (@(posedge clk_sys) history_ok && guard_override |->
+                   state_reg == GUARD_TRIPPED || (state_reg == GUARD_INIT && $past(
+      rst_sys
+  ) && $past(
+      owned
+  )))
+  else $error("stall_guard: guard_override set in state %0d outside TRIPPED", state_reg);
+
   a_override_matches_state :
   assert property (@(posedge clk_sys) disable iff (rst_sys)
                    state_reg != GUARD_INIT |-> guard_override == (state_reg == GUARD_TRIPPED))
@@ -97,6 +128,20 @@ module vox_scan_stall_guard_chk (
   a_init_after_reset :
   assert property (@(posedge clk_sys) history_ok && $past(rst_sys) |-> state_reg == GUARD_INIT)
   else $error("stall_guard: state %0d under rst_sys", state_reg);
+
+  // The STATUS outputs are the state flop, the owned level and the counter.
+  a_status_outputs :
+  assert property (@(posedge clk_sys) guard_state == state_reg &&
+                   guard_owned == (extest_sync && !tlr_sync) && stall_count == stall_count_reg &&
+                   cfg_lock == (guard_owned || guard_state != GUARD_IDLE))
+  else
+    $error(
+        "stall_guard: STATUS outputs state=%0d owned=%0b count=%0d lock=%0b",
+        guard_state,
+        guard_owned,
+        stall_count,
+        cfg_lock
+    );
 
   // ------------------------------------------------------------ release
   // One-expression form for the formal flow, and the sampled-value form.
