@@ -1,0 +1,377 @@
+// Configuration controller: parses s_cfg words into a shadow set (safe set,
+// MISMATCH_WEIGHT, FAULT_LIMIT), commits it whole in one clk_sys cycle unless
+// the fault is latched, starts comparator self-tests, reads back either set,
+// STATUS and the counts, and reports COMMIT, CFG_ERROR and READBACK records.
+
+module vox_xchk_cfg_ctrl #(
+    parameter integer              N_PINS                = 16,
+    parameter         [N_PINS-1:0] RESET_SAFE_O          = {N_PINS{1'b0}},
+    parameter         [N_PINS-1:0] RESET_SAFE_OE         = {N_PINS{1'b0}},
+    parameter integer              RESET_MISMATCH_WEIGHT = 4,
+    parameter integer              RESET_FAULT_LIMIT     = 32
+) (
+    input  wire              clk_sys,
+    input  wire              rst_sys,
+    input  wire              s_cfg_valid,
+    output wire              s_cfg_ready,
+    input  wire [      31:0] s_cfg_data,
+    input  wire              fault,
+    input  wire [       1:0] fault_cause,
+    input  wire [      15:0] disc_count,
+    output wire [N_PINS-1:0] safe_o,
+    output wire [N_PINS-1:0] safe_oe,
+    output wire [       7:0] weight,
+    output wire [      15:0] limit,
+    output wire [      15:0] fault_level,
+    output wire              selftest_start,
+    output wire [       7:0] selftest_pin,
+    output wire              m_rec_valid,
+    input  wire              m_rec_ready,
+    output wire [      31:0] m_rec_data
+);
+
+  `include "vox_xchk_defs.vh"
+
+  localparam integer N_BANKS = (N_PINS + CFG_BANK_WIDTH - 1) / CFG_BANK_WIDTH;
+  localparam integer BANK_SEL_WIDTH = $clog2(CFG_MAX_BANKS);
+  // Pin vectors are widened to every addressable bank so that a bank select
+  // is always in range; the bits beyond N_PINS are constant 0.
+  localparam integer PADDED_PINS = CFG_MAX_BANKS * CFG_BANK_WIDTH;
+  localparam integer TAG_WIDTH = EVT_TAG_MSB - EVT_TAG_LSB + 1;
+  localparam integer RECORD_VALUE_WIDTH = EVT_VALUE_MSB - EVT_VALUE_LSB + 1;
+  localparam integer WORD_VALUE_WIDTH = CFG_VALUE_MSB - CFG_VALUE_LSB + 1;
+  localparam [XCHK_WEIGHT_WIDTH-1:0] RESET_WEIGHT = RESET_MISMATCH_WEIGHT[XCHK_WEIGHT_WIDTH-1:0];
+  localparam [XCHK_LIMIT_WIDTH-1:0] RESET_LIMIT = RESET_FAULT_LIMIT[XCHK_LIMIT_WIDTH-1:0];
+  localparam integer WEIGHT_PAD = XCHK_LIMIT_WIDTH - XCHK_WEIGHT_WIDTH;
+  localparam [XCHK_LIMIT_WIDTH-1:0] RESET_LEVEL = RESET_LIMIT - {{WEIGHT_PAD{1'b0}}, RESET_WEIGHT};
+  localparam [TAG_WIDTH-1:0] COMMIT_TAG = 0;
+
+  // The padding and the reset set rely on these ranges; the top level checks
+  // them too, this keeps the unit safe when instanced alone.
+  generate
+    if (N_PINS < 1 || N_PINS > PADDED_PINS) begin : g_bad_n_pins
+      vox_xchk_param_error_n_pins_must_be_1_to_256 u_param_error ();
+    end
+    if (RESET_MISMATCH_WEIGHT < 1 || RESET_MISMATCH_WEIGHT > {XCHK_WEIGHT_WIDTH{1'b1}})
+    begin : g_bad_weight
+      vox_xchk_param_error_reset_mismatch_weight_must_be_1_to_255 u_param_error ();
+    end
+    if (RESET_FAULT_LIMIT < RESET_MISMATCH_WEIGHT || RESET_FAULT_LIMIT > {XCHK_LIMIT_WIDTH{1'b1}})
+    begin : g_bad_limit
+      vox_xchk_param_error_reset_fault_limit_must_be_weight_to_65535 u_param_error ();
+    end
+  endgenerate
+
+  // ------------------------------------------------------------ input register
+  reg word_valid_reg;
+  reg [31:0] word_reg;
+
+  wire [7:0] word_index = word_reg[CFG_INDEX_MSB:CFG_INDEX_LSB];
+  wire [WORD_VALUE_WIDTH-1:0] word_value = word_reg[CFG_VALUE_MSB:CFG_VALUE_LSB];
+  wire word_is_read = word_index[CFG_READ_BIT];
+  // In a READ, index bit 6 selects the shadow set; in a write it marks the
+  // commands, which are not fields.
+  wire word_is_shadow_read = word_is_read && word_index[CFG_SHADOW_BIT];
+  wire word_names_field = word_is_read || !word_index[CFG_SHADOW_BIT];
+  // The record tag: the field, with bit 6 set for a shadow READ.
+  wire [TAG_WIDTH-1:0] word_tag = word_index[TAG_WIDTH-1:0];
+  wire [7:0] word_field = {2'b00, word_index[CFG_SHADOW_BIT-1:0]};
+  wire [BANK_SEL_WIDTH-1:0] word_bank = word_field[BANK_SEL_WIDTH-1:0];
+  // Field with the bank number cleared, as an index of the field map.
+  wire [7:0] word_field_base = {word_field[7:BANK_SEL_WIDTH], {BANK_SEL_WIDTH{1'b0}}};
+
+  // ------------------------------------------------------------ state
+  reg [N_PINS-1:0] shadow_o_reg;
+  reg [N_PINS-1:0] shadow_oe_reg;
+  reg [XCHK_WEIGHT_WIDTH-1:0] shadow_weight_reg;
+  reg [XCHK_LIMIT_WIDTH-1:0] shadow_limit_reg;
+  reg [N_PINS-1:0] active_o_reg;
+  reg [N_PINS-1:0] active_oe_reg;
+  reg [XCHK_WEIGHT_WIDTH-1:0] active_weight_reg;
+  reg [XCHK_LIMIT_WIDTH-1:0] active_limit_reg;
+  // limit - weight of the active set, kept as a flop so that the fault
+  // compare needs no subtractor.
+  reg [XCHK_LIMIT_WIDTH-1:0] active_level_reg;
+  reg poison_reg;
+  reg [RECORD_VALUE_WIDTH-1:0] commit_count_reg;
+  reg rec_valid_reg;
+  reg [31:0] rec_data_reg;
+
+  // The set a READ reads: the shadow for a shadow READ, else the active set.
+  wire [N_PINS-1:0] read_o_set = word_is_shadow_read ? shadow_o_reg : active_o_reg;
+  wire [N_PINS-1:0] read_oe_set = word_is_shadow_read ? shadow_oe_reg : active_oe_reg;
+  wire [XCHK_WEIGHT_WIDTH-1:0] read_weight_set =
+      word_is_shadow_read ? shadow_weight_reg : active_weight_reg;
+  wire [XCHK_LIMIT_WIDTH-1:0] read_limit_set =
+      word_is_shadow_read ? shadow_limit_reg : active_limit_reg;
+
+  reg [PADDED_PINS-1:0] pin_exists;
+  reg [PADDED_PINS-1:0] read_o_padded;
+  reg [PADDED_PINS-1:0] read_oe_padded;
+
+  always @* begin
+    pin_exists = {PADDED_PINS{1'b0}};
+    pin_exists[N_PINS-1:0] = {N_PINS{1'b1}};
+    read_o_padded = {PADDED_PINS{1'b0}};
+    read_o_padded[N_PINS-1:0] = read_o_set;
+    read_oe_padded = {PADDED_PINS{1'b0}};
+    read_oe_padded[N_PINS-1:0] = read_oe_set;
+  end
+
+  // ------------------------------------------------------------ word decode
+  wire [CFG_BANK_WIDTH-1:0] bank_pins = pin_exists[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+  wire bank_in_range = ({1'b0, word_bank} < N_BANKS[BANK_SEL_WIDTH:0]);
+  wire field_is_bank_o = word_names_field && (word_field_base == CFG_SAFE_O_BASE) && bank_in_range;
+  wire field_is_bank_oe = word_names_field && (word_field_base == CFG_SAFE_OE_BASE) && bank_in_range;
+  wire field_is_weight = word_names_field && (word_field == CFG_WEIGHT);
+  wire field_is_limit = word_names_field && (word_field == CFG_LIMIT);
+  wire field_is_bank = field_is_bank_o || field_is_bank_oe;
+  wire field_is_status = word_names_field && (word_field == CFG_STATUS);
+  wire field_is_commit_count = word_names_field && (word_field == CFG_COMMIT_COUNT);
+  wire field_is_disc_count = word_names_field && (word_field == CFG_DISC_COUNT);
+  wire field_is_read_only = field_is_status || field_is_commit_count || field_is_disc_count;
+  wire field_is_writable = field_is_bank || field_is_weight || field_is_limit;
+  wire word_is_commit = (word_index == CFG_COMMIT);
+  wire word_is_discard = (word_index == CFG_DISCARD);
+  wire word_is_selftest = (word_index == CFG_SELFTEST);
+
+  // The read-only fields have no shadow and cannot be written: only an active
+  // READ names them.
+  wire read_only_ok = field_is_read_only && word_is_read && !word_is_shadow_read;
+  wire index_ok = field_is_writable || read_only_ok || word_is_commit || word_is_discard ||
+      word_is_selftest;
+
+  // Bits outside a field must be 0: above a bank's 16 pins, beyond N_PINS
+  // in the last bank, above the weight's 8 and the limit's 16 bits, above
+  // the SELFTEST pin number (which must name a pin), and anywhere in a
+  // COMMIT, DISCARD or READ.
+  wire bank_value_ok = (word_value[WORD_VALUE_WIDTH-1:CFG_BANK_WIDTH] == 0) &&
+      ((word_value[CFG_BANK_WIDTH-1:0] & ~bank_pins) == 0);
+  wire weight_value_ok = (word_value[WORD_VALUE_WIDTH-1:XCHK_WEIGHT_WIDTH] == 0);
+  wire limit_value_ok = (word_value[WORD_VALUE_WIDTH-1:XCHK_LIMIT_WIDTH] == 0);
+  wire selftest_value_ok = (word_value[WORD_VALUE_WIDTH-1:XCHK_PIN_WIDTH] == 0) &&
+      ({1'b0, word_value[XCHK_PIN_WIDTH-1:0]} < N_PINS[XCHK_PIN_WIDTH:0]);
+  wire value_is_zero = (word_value == 0);
+  wire value_ok = word_is_read ? value_is_zero :
+                  field_is_bank ? bank_value_ok :
+                  field_is_weight ? weight_value_ok :
+                  field_is_limit ? limit_value_ok :
+                  word_is_selftest ? selftest_value_ok : value_is_zero;
+  wire below_min = !word_is_read && (field_is_weight || field_is_limit) && value_is_zero;
+
+  // Codes 1 to 3 reject the word itself and poison the shadow.
+  wire word_rejected = !index_ok || !value_ok || below_min;
+  wire word_commit = !word_rejected && word_is_commit;
+  wire commit_poisoned = word_commit && poison_reg;
+  wire shadow_limit_low = ({{WEIGHT_PAD{1'b0}}, shadow_weight_reg} > shadow_limit_reg);
+  wire commit_fire = word_valid_reg && word_commit && !poison_reg && !fault && !shadow_limit_low;
+  wire write_o = !word_rejected && !word_is_read && field_is_bank_o;
+  wire write_oe = !word_rejected && !word_is_read && field_is_bank_oe;
+  wire write_weight = !word_rejected && !word_is_read && field_is_weight;
+  wire write_limit = !word_rejected && !word_is_read && field_is_limit;
+  wire word_discard = !word_rejected && word_is_discard;
+  wire word_selftest = !word_rejected && word_is_selftest;
+  wire word_readback = !word_rejected && word_is_read;
+  // Accepted writes, DISCARD and SELFTEST are the only words without a
+  // record; this does not depend on the fault, so s_cfg_ready comes from
+  // flops only.
+  wire word_makes_record = !(write_o || write_oe || write_weight || write_limit ||
+      word_discard || word_selftest);
+
+  reg [RECORD_VALUE_WIDTH-1:0] error_code;
+
+  always @* begin
+    if (!index_ok) begin
+      error_code = CFG_ERR_BAD_INDEX;
+    end else if (!value_ok) begin
+      error_code = CFG_ERR_BAD_VALUE;
+    end else if (below_min) begin
+      error_code = CFG_ERR_BELOW_MIN;
+    end else if (commit_poisoned) begin
+      // Poison takes precedence over the lock: a refused COMMIT never leaves
+      // a partly rejected shadow waiting for a retry.
+      error_code = CFG_ERR_POISONED;
+    end else if (fault) begin
+      error_code = CFG_ERR_LOCKED;
+    end else begin
+      // The one error left: a COMMIT whose shadow limit is below its weight.
+      error_code = CFG_ERR_LIMIT_BELOW_WEIGHT;
+    end
+  end
+
+  // STATUS as it stands in the cycle the READ is applied.
+  reg [RECORD_VALUE_WIDTH-1:0] status_value;
+
+  always @* begin
+    status_value = {RECORD_VALUE_WIDTH{1'b0}};
+    status_value[STATUS_FAULT_BIT] = fault;
+    status_value[STATUS_POISONED_BIT] = poison_reg;
+    status_value[STATUS_CAUSE_LIMIT_BIT] = fault_cause[FAULT_CAUSE_LIMIT_BIT];
+    status_value[STATUS_CAUSE_SELFTEST_BIT] = fault_cause[FAULT_CAUSE_SELFTEST_BIT];
+  end
+
+  // Every source is a flop or a gate of flops and every select comes from the
+  // input register, so the value mux sits between two register stages.
+  reg [RECORD_VALUE_WIDTH-1:0] read_value;
+
+  always @* begin
+    read_value = {RECORD_VALUE_WIDTH{1'b0}};
+    if (field_is_bank_o) begin
+      read_value[CFG_BANK_WIDTH-1:0] = read_o_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+    end else if (field_is_bank_oe) begin
+      read_value[CFG_BANK_WIDTH-1:0] = read_oe_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+    end else if (field_is_weight) begin
+      read_value[XCHK_WEIGHT_WIDTH-1:0] = read_weight_set;
+    end else if (field_is_limit) begin
+      read_value[XCHK_LIMIT_WIDTH-1:0] = read_limit_set;
+    end else if (field_is_status) begin
+      read_value = status_value;
+    end else if (field_is_commit_count) begin
+      read_value = commit_count_reg;
+    end else begin
+      read_value[XCHK_COUNT_WIDTH-1:0] = disc_count;
+    end
+  end
+
+  wire [RECORD_VALUE_WIDTH-1:0] commit_count_next = commit_count_reg + 1'b1;
+
+  reg  [                  31:0] record_next;
+
+  always @* begin
+    if (commit_fire) begin
+      record_next = {EVT_COMMIT, 1'b0, COMMIT_TAG, commit_count_next};
+    end else if (word_readback) begin
+      record_next = {EVT_READBACK, 1'b0, word_tag, read_value};
+    end else begin
+      record_next = {EVT_CFG_ERROR, 1'b0, word_tag, error_code};
+    end
+  end
+
+  // ------------------------------------------------------------ next state
+  // A bank write replaces the 16 pins of the addressed bank; pin p sits in
+  // bank p / 16 at bit p % 16 of the value.
+  wire [CFG_MAX_BANKS-1:0] bank_select = {{(CFG_MAX_BANKS - 1) {1'b0}}, 1'b1} << word_bank;
+  wire [       N_PINS-1:0] shadow_o_written;
+  wire [       N_PINS-1:0] shadow_oe_written;
+
+  genvar pin;
+  generate
+    for (pin = 0; pin < N_PINS; pin = pin + 1) begin : g_pin
+      assign shadow_o_written[pin] = bank_select[pin/CFG_BANK_WIDTH] ?
+          word_value[pin%CFG_BANK_WIDTH] : shadow_o_reg[pin];
+      assign shadow_oe_written[pin] = bank_select[pin/CFG_BANK_WIDTH] ?
+          word_value[pin%CFG_BANK_WIDTH] : shadow_oe_reg[pin];
+    end
+  endgenerate
+
+  reg [           N_PINS-1:0] shadow_o_next;
+  reg [           N_PINS-1:0] shadow_oe_next;
+  reg [XCHK_WEIGHT_WIDTH-1:0] shadow_weight_next;
+  reg [ XCHK_LIMIT_WIDTH-1:0] shadow_limit_next;
+  reg                         poison_next;
+
+  always @* begin
+    shadow_o_next = shadow_o_reg;
+    shadow_oe_next = shadow_oe_reg;
+    shadow_weight_next = shadow_weight_reg;
+    shadow_limit_next = shadow_limit_reg;
+    poison_next = poison_reg;
+    if (word_valid_reg) begin
+      if (word_rejected) begin
+        poison_next = 1'b1;
+      end else if (commit_poisoned || word_discard) begin
+        shadow_o_next = active_o_reg;
+        shadow_oe_next = active_oe_reg;
+        shadow_weight_next = active_weight_reg;
+        shadow_limit_next = active_limit_reg;
+        poison_next = 1'b0;
+      end else if (write_o) begin
+        shadow_o_next = shadow_o_written;
+      end else if (write_oe) begin
+        shadow_oe_next = shadow_oe_written;
+      end else if (write_weight) begin
+        shadow_weight_next = word_value[XCHK_WEIGHT_WIDTH-1:0];
+      end else if (write_limit) begin
+        shadow_limit_next = word_value[XCHK_LIMIT_WIDTH-1:0];
+      end
+    end
+  end
+
+  // The whole shadow moves into the active set in the one cycle that commits.
+  // The commit rule keeps shadow limit >= shadow weight, so the level does
+  // not wrap.
+  wire [XCHK_LIMIT_WIDTH-1:0] shadow_level =
+      shadow_limit_reg - {{WEIGHT_PAD{1'b0}}, shadow_weight_reg};
+  wire [N_PINS-1:0] active_o_next = commit_fire ? shadow_o_reg : active_o_reg;
+  wire [N_PINS-1:0] active_oe_next = commit_fire ? shadow_oe_reg : active_oe_reg;
+  wire [XCHK_WEIGHT_WIDTH-1:0] active_weight_next =
+      commit_fire ? shadow_weight_reg : active_weight_reg;
+  wire [XCHK_LIMIT_WIDTH-1:0] active_limit_next = commit_fire ? shadow_limit_reg : active_limit_reg;
+  wire [XCHK_LIMIT_WIDTH-1:0] active_level_next = commit_fire ? shadow_level : active_level_reg;
+
+  // A word is taken only when its record, if it makes one, has a free record
+  // register on the edge that applies it. accept_en_reg holds ready low under
+  // rst_sys without a combinational path from the reset net to the port.
+  reg accept_en_reg;
+
+  assign s_cfg_ready = accept_en_reg && !rec_valid_reg && !(word_valid_reg && word_makes_record);
+
+  wire cfg_handshake = s_cfg_valid && s_cfg_ready;
+
+  always @(posedge clk_sys) begin
+    if (rst_sys) begin
+      accept_en_reg     <= 1'b0;
+      word_valid_reg    <= 1'b0;
+      word_reg          <= 32'd0;
+      shadow_o_reg      <= RESET_SAFE_O;
+      shadow_oe_reg     <= RESET_SAFE_OE;
+      shadow_weight_reg <= RESET_WEIGHT;
+      shadow_limit_reg  <= RESET_LIMIT;
+      active_o_reg      <= RESET_SAFE_O;
+      active_oe_reg     <= RESET_SAFE_OE;
+      active_weight_reg <= RESET_WEIGHT;
+      active_limit_reg  <= RESET_LIMIT;
+      active_level_reg  <= RESET_LEVEL;
+      poison_reg        <= 1'b0;
+      commit_count_reg  <= {RECORD_VALUE_WIDTH{1'b0}};
+      rec_valid_reg     <= 1'b0;
+      rec_data_reg      <= 32'd0;
+    end else begin
+      accept_en_reg  <= 1'b1;
+      word_valid_reg <= cfg_handshake;
+      if (cfg_handshake) begin
+        word_reg <= s_cfg_data;
+      end
+      shadow_o_reg      <= shadow_o_next;
+      shadow_oe_reg     <= shadow_oe_next;
+      shadow_weight_reg <= shadow_weight_next;
+      shadow_limit_reg  <= shadow_limit_next;
+      active_o_reg      <= active_o_next;
+      active_oe_reg     <= active_oe_next;
+      active_weight_reg <= active_weight_next;
+      active_limit_reg  <= active_limit_next;
+      active_level_reg  <= active_level_next;
+      poison_reg        <= poison_next;
+      if (commit_fire) begin
+        commit_count_reg <= commit_count_next;
+      end
+      if (word_valid_reg && word_makes_record) begin
+        rec_valid_reg <= 1'b1;
+        rec_data_reg  <= record_next;
+      end else if (m_rec_ready) begin
+        rec_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign safe_o         = active_o_reg;
+  assign safe_oe        = active_oe_reg;
+  assign weight         = active_weight_reg;
+  assign limit          = active_limit_reg;
+  assign fault_level    = active_level_reg;
+  assign selftest_start = word_valid_reg && word_selftest;
+  assign selftest_pin   = word_value[XCHK_PIN_WIDTH-1:0];
+  assign m_rec_valid    = rec_valid_reg;
+  assign m_rec_data     = rec_data_reg;
+
+endmodule
