@@ -133,7 +133,11 @@ class GuardModel {
         // the expired flag: the trip needs its pulse at or before n - T.
         const uint64_t low = threshold_low(n);
         const uint64_t certain = last_certain_e1(n);
-        if (n < certain + low + 1) {
+        if (n < certain + low + 1 && allow_early_trips_) {
+          // Outside f_tck <= f_clk_sys / 4 the toggle may alias, which can
+          // only make the trip earlier (spec: Latency budget, Aliasing).
+          ++early_trips_;
+        } else if (n < certain + low + 1) {
           snprintf(text, sizeof text,
                    "early trip at edge %llu: the guard saw activity at edge %llu (e1), "
                    "threshold %llu, first legal trip edge %llu",
@@ -202,6 +206,66 @@ class GuardModel {
     return -1;
   }
 
+  // What a config READ applied at the edge sampled last may read from the
+  // guard (spec: Configuration, STATUS; Latency budget): the guard's state,
+  // owned level and stall counter as they stand in the cycle before that
+  // edge. Call after sample() and before edge() for that edge. The stall
+  // counter's window assumes f_tck <= f_clk_sys / 4: every toggle reloads it.
+  GuardView read_view() const {
+    GuardView view;
+    // The synchronized owned level after the previous edge, and what the
+    // guard acted on at that edge (IDLE <-> ARMED follows it).
+    const int owned_now = seen(owned_s_, 0);
+    const int owned_acted = seen(owned_s_, 1);
+    if (owned_now < 0) {
+      view.owned = {false, true};
+    } else {
+      view.owned = {owned_now == 1};
+    }
+    if (phase_ == kTripped) {
+      view.states = {kGuardTripped};
+    } else if (phase_ == kInit) {
+      view.states = {kGuardInit};
+    } else if (owned_acted < 0) {
+      view.states = {kGuardIdle, kGuardArmed};
+    } else {
+      view.states = {owned_acted == 1 ? kGuardArmed : kGuardIdle};
+    }
+    // Stall counter after edge h = edge_ - 1: the last reload is at the last
+    // rst_sys edge or at S + 1 of the last activity, S + 1 in [e1 + 2, e1 +
+    // 3]; it counts up from 3 after it and saturates.
+    const uint64_t h = edge_ >= 1 ? edge_ - 1 : 0;
+    const uint64_t reset_reload = last_rst_edge_;
+    auto reload_range = [reset_reload](uint64_t e1, uint64_t* early, uint64_t* late) {
+      *early = std::max(e1 + 2, reset_reload);
+      *late = std::max(e1 + 3, reset_reload);
+    };
+    uint64_t early = reset_reload, late = reset_reload;
+    if (!activity_e1_.empty()) reload_range(activity_e1_.back(), &early, &late);
+    auto count_at = [h](uint64_t reload) -> uint32_t {
+      const uint64_t count = kReload + (h - reload);
+      return static_cast<uint32_t>(std::min<uint64_t>(count, kStallCountMax));
+    };
+    if (late <= h) {
+      view.stall_low = count_at(late);
+      view.stall_high = count_at(early);
+    } else {
+      // The last reload may still be ahead: anything from the reload value
+      // up to the count since the activity before it.
+      uint64_t prev_early = reset_reload, prev_late = reset_reload;
+      if (activity_e1_.size() >= 2)
+        reload_range(activity_e1_[activity_e1_.size() - 2], &prev_early, &prev_late);
+      view.stall_low = kReload;
+      view.stall_high = prev_early <= h ? count_at(prev_early) : kStallCountMax;
+    }
+    return view;
+  }
+
+  // tck faster than f_clk_sys / 4: a trip earlier than the activity the
+  // model saw allows is counted instead of failed; late trips still fail.
+  void allow_early_trips(bool allow) { allow_early_trips_ = allow; }
+  uint64_t early_trips() const { return early_trips_; }
+
   Phase phase() const { return phase_; }
   uint64_t last_activity() const { return last_activity_; }
   const LevelHistory& owned_history() const { return owned_; }
@@ -210,6 +274,8 @@ class GuardModel {
 
  private:
   static constexpr size_t kKeep = 16;
+  // STALL_RELOAD_VALUE: an activity pulse and rst_sys load the counter with it.
+  static constexpr uint64_t kReload = 3;
 
   // Level sampled k edges before the last sampled edge.
   static bool at(const std::deque<bool>& samples, size_t k) {
@@ -243,6 +309,8 @@ class GuardModel {
   }
 
   uint64_t period_;
+  bool allow_early_trips_ = false;
+  uint64_t early_trips_ = 0;
   Phase phase_ = kInit;
   uint64_t edge_ = 0;
   uint64_t last_rst_edge_ = 0;

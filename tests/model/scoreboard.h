@@ -1,7 +1,8 @@
 // Event scoreboard for m_evt, from doc/spec.rst (Events, lost rule): the
 // records of each source arrive in birth order; one may be missing only where
 // the next delivered record of its source carries lost = 1, or where rst_sys
-// may have cleared it; config records are never lost.
+// may have cleared it; config records are never lost. An expected record may
+// leave its value to a window (RecordMatch).
 #pragma once
 #include <algorithm>
 #include <cstdint>
@@ -23,8 +24,10 @@ class LostRuleSequence {
  public:
   // optional: the record may vanish without a lost flag (rst_sys may clear
   // it, or the FIFO's write side may still be in reset when it is born).
-  void expect(uint32_t record, bool optional = false) {
-    entries_.push_back({record & ~kLostBit, optional});
+  void expect(const RecordMatch& match, bool optional = false) {
+    RecordMatch bare = match;
+    bare.record &= ~kLostBit;
+    entries_.push_back({bare, optional});
     ++expected_;
   }
 
@@ -45,7 +48,7 @@ class LostRuleSequence {
     const bool lost = record_lost(record);
     if (lost) ++lost_seen_;
     const uint32_t bare = record & ~kLostBit;
-    char text[256];
+    char text[384];
     if (lost && !lost_legal) {
       snprintf(text, sizeof text, "record 0x%08x carries lost = 1 but its source never drops",
                record);
@@ -58,13 +61,13 @@ class LostRuleSequence {
         // No gap, or a gap of records that may vanish silently.
         for (uint64_t at = pos; at < end; ++at) {
           const Entry& entry = entries_[at - base_];
-          if (entry.record == bare) next.insert(at + 1);
+          if (entry.match.matches(bare)) next.insert(at + 1);
           if (!entry.optional) break;
         }
       } else {
         // At least one record of the source is missing right before it.
         for (uint64_t at = pos + 1; at < end; ++at)
-          if (entries_[at - base_].record == bare) next.insert(at + 1);
+          if (entries_[at - base_].match.matches(bare)) next.insert(at + 1);
       }
     }
     if (next.empty()) {
@@ -112,9 +115,9 @@ class LostRuleSequence {
     const uint64_t end = base_ + entries_.size();
     if (pos >= end) return "nothing (all delivered)";
     const Entry& entry = entries_[pos - base_];
-    char text[96];
-    snprintf(text, sizeof text, "0x%08x%s (+%llu more, %zu reading%s)", entry.record,
-             entry.optional ? " optional" : "", static_cast<unsigned long long>(end - pos - 1),
+    char text[192];
+    snprintf(text, sizeof text, "%s%s (+%llu more, %zu reading%s)",
+             entry.match.describe().c_str(), entry.optional ? " optional" : "", static_cast<unsigned long long>(end - pos - 1),
              positions_.size(), positions_.size() == 1 ? "" : "s");
     return text;
   }
@@ -125,7 +128,7 @@ class LostRuleSequence {
 
  private:
   struct Entry {
-    uint32_t record;
+    RecordMatch match;
     bool optional;
   };
 
@@ -143,9 +146,9 @@ class LostRuleSequence {
 // records (never dropped).
 class Scoreboard {
  public:
-  void expect(uint32_t record, bool optional = false) {
-    const RecordSource source = record_source(record);
-    if (source != kSrcNone) sources_[source].expect(record, optional);
+  void expect(const RecordMatch& match, bool optional = false) {
+    const RecordSource source = record_source(match.record);
+    if (source != kSrcNone) sources_[source].expect(match, optional);
   }
 
   void reset_pending() {

@@ -26,6 +26,7 @@
 #include "Vvox_scan___024root.h"
 #include "tap_model.h"
 #include "verilated.h"
+#include "vox_params.h"
 
 namespace {
 
@@ -64,8 +65,19 @@ constexpr int kDefaultMaxSeconds = 60;
 // Cycle watchdog for script mode, in tck rising edges.
 constexpr uint64_t kMaxScriptCycles = 1000000;
 
-// IR length of the default parameters (doc/spec.rst, Parameters).
-constexpr int kIrLen = 5;
+// IR length and pin counts of the build's parameter set (tests/top/params.mk);
+// the Verilated top must have been built with the same set (its parameters
+// are public through tests/top/jtag_server.vlt).
+constexpr int kIrLen = static_cast<int>(VOX_IR_LEN);
+constexpr uint64_t kCoreMask = (1ull << VOX_N_BIDIR) - 1;
+constexpr uint64_t kPadMask = (1ull << (VOX_N_BIDIR + VOX_N_IN)) - 1;
+static_assert(Vvox_scan___024root::vox_scan__DOT__IR_LEN == VOX_IR_LEN, "IR_LEN differs");
+static_assert(Vvox_scan___024root::vox_scan__DOT__N_BIDIR == VOX_N_BIDIR, "N_BIDIR differs");
+static_assert(Vvox_scan___024root::vox_scan__DOT__N_IN == VOX_N_IN, "N_IN differs");
+static_assert(Vvox_scan___024root::vox_scan__DOT__IDCODE == VOX_IDCODE, "IDCODE differs");
+static_assert(Vvox_scan___024root::vox_scan__DOT__IDCODE_OP == VOX_IDCODE_OP,
+              "IDCODE_OP differs");
+static_assert(VOX_N_BIDIR + VOX_N_IN <= 32, "the server drives at most 32 pins");
 
 bool in_shift(vox::TapState state) { return state == vox::kShiftDr || state == vox::kShiftIr; }
 
@@ -139,9 +151,9 @@ class Bench {
     top_->trst_n = 1;
     top_->clk_sys = 0;
     top_->rst_sys = 1;
-    top_->core_o = rng_() & 0xFFFFu;
-    top_->core_oe = rng_() & 0xFFFFu;
-    top_->pad_i = rng_() & 0xFFFFFu;
+    top_->core_o = rng_() & kCoreMask;
+    top_->core_oe = rng_() & kCoreMask;
+    top_->pad_i = rng_() & kPadMask;
     top_->s_cfg_valid = 0;
     top_->s_cfg_data = 0;
     top_->m_evt_ready = 1;

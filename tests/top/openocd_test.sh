@@ -1,14 +1,21 @@
 #!/usr/bin/env bash
 # Standard TAP behaviour seen by a real debugger: OpenOCD talks remote_bitbang
 # to the harness over a Unix socket and must find exactly one TAP, with the
-# spec's 5-bit IR and IDCODE, and read the registers by their opcodes.
-# Arguments: harness binary, OpenOCD config, output folder, seed.
+# IR length and IDCODE of the harness's parameter set, and read the registers
+# by their opcodes.
+# Arguments: harness binary, OpenOCD config, output folder, seed, expected
+# IDCODE (hex), expected IR length.
 set -u
-bin=$1 cfg=$2 out=$3 seed=$4
+if [ $# -ne 6 ]; then
+  echo "FAIL top-openocd: expected 6 arguments (binary config folder seed idcode ir_len), got $#"
+  exit 1
+fi
+bin=$1 cfg=$2 out=$3 seed=$4 idcode_arg=$5 ir_len_expected=$6
 server_limit_s=60
 openocd_limit_s=45
 max_commands=2000000
-idcode=1b5ca0c3
+idcode=${idcode_arg#0x}
+idcode=${idcode,,}
 server_pid=
 
 fail() {
@@ -17,6 +24,8 @@ fail() {
   exit 1
 }
 
+[[ $idcode =~ ^[0-9a-f]{8}$ ]] || fail "IDCODE argument '$idcode_arg' is not 8 hex digits"
+[[ $ir_len_expected =~ ^[0-9]+$ ]] || fail "IR length argument '$ir_len_expected' is not a number"
 command -v openocd >/dev/null || fail "openocd not found on PATH"
 [ -x "$bin" ] || fail "harness $bin not built"
 [ -r "$cfg" ] || fail "config $cfg not readable"
@@ -74,14 +83,15 @@ if grep -E 'AUTO|UNEXPECTED|Unexpected|IR capture error|^Error' "$openocd_log"; 
   check "OpenOCD reported an extra TAP, a mismatch or an error"
 fi
 
-# scan_chain table: one row, with the IDCODE read at init and IR length 5
+# scan_chain table: one row, with the IDCODE read at init and the IR length
 # (init has checked the Capture-IR pattern and the IR length against it).
 rows=$(awk '$1 ~ /^[0-9]+$/ && $2 ~ /\./ && $4 ~ /^0x/' "$openocd_log")
 [ "$(printf '%s\n' "$rows" | grep -c .)" -eq 1 ] || check "scan_chain lists not exactly one TAP: $rows"
 read -r _ tap_name _ id_read _ ir_len _ <<<"$rows"
 [ "${tap_name:-}" = vox_scan.tap ] || check "scan_chain TAP name '${tap_name:-}'"
 [ "${id_read:-}" = "0x$idcode" ] || check "scan_chain IdCode '${id_read:-}', expected 0x$idcode"
-[ "${ir_len:-}" = 5 ] || check "scan_chain IrLen '${ir_len:-}', expected 5"
+[ "${ir_len:-}" = "$ir_len_expected" ] ||
+  check "scan_chain IrLen '${ir_len:-}', expected $ir_len_expected"
 
 # Register reads, values from the spec: IDCODE; BYPASS captures 0 and delays
 # TDI by one bit (0xa5 -> 0x4a and 0x3c -> 0x78 on 8 bits, 0xf -> 0xe on 4).

@@ -1,7 +1,9 @@
 // Top-level configuration test of vox_scan (the specification, Configuration):
 // commit latency, COMMIT swept across the EXTEST crossing and judged by a trip,
-// every CFG_ERROR, poison, DISCARD, READ/READBACK, rst_sys in operation and the
-// config word rate. Expected records come from a CfgModel fed the same words.
+// every CFG_ERROR, poison, DISCARD, READ/READBACK of either set, STATUS across
+// guard states, the commit count and the stall counter, rst_sys in operation
+// and the config word rate. Expected records come from a CfgModel fed the same words.
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <deque>
@@ -33,7 +35,12 @@ constexpr int kSweepAfter = 8;
 constexpr int kSweepRetries = 4;
 constexpr int kLatencySamples = 24;
 constexpr int kRateWords = 64;
-constexpr uint64_t kWatchdogCycles = 600000;
+constexpr uint64_t kWatchdogCycles = 1800000;
+// Readback: thresholds of the random set and of the ARMED phase, and the
+// stall-counter READs taken while ARMED.
+constexpr uint32_t kStallMinThresholdForRead = 64;
+constexpr uint32_t kReadbackLongThreshold = 50000;
+constexpr int kStallReads = 8;
 constexpr uint64_t kRecordWaitCycles = 400;
 constexpr int kRstSysCycles = 6;
 // tck edge phases inside a clk_sys period for the sweep, in percent.
@@ -155,6 +162,8 @@ class ConfigTest {
     watchdog("poison and lock");
     discard_and_read();
     watchdog("discard and read");
+    readback();
+    watchdog("readback");
     reset_in_operation();
     watchdog("rst_sys in operation");
     word_rate();
@@ -163,8 +172,8 @@ class ConfigTest {
     watchdog("random words");
     settle();
     if (!expected_cfg_.empty())
-      harness_.fail("%zu expected config records never arrived, first 0x%08x",
-                    expected_cfg_.size(), expected_cfg_.front());
+      harness_.fail("%zu expected config records never arrived, first %s",
+                    expected_cfg_.size(), expected_cfg_.front().describe().c_str());
     harness_.finish("top-config");
   }
 
@@ -184,18 +193,21 @@ class ConfigTest {
     if (auto record = ref_.apply(word, lock)) expected_cfg_.push_back(*record);
   }
 
-  // Compares delivered config records with the model's, in order.
+  // Compares delivered config records with the model's, in order; keeps
+  // them for the readback checks.
   void collect() {
     for (uint32_t record : harness_.take_delivered()) {
       if (vox::record_source(record) != vox::kSrcCfg) continue;
+      cfg_records_.push_back(record);
       if (expected_cfg_.empty()) {
         harness_.fail("unexpected config record 0x%08x", record);
         continue;
       }
-      const uint32_t expected = expected_cfg_.front();
+      const vox::RecordMatch expected = expected_cfg_.front();
       expected_cfg_.pop_front();
-      if (record != expected)
-        harness_.fail("config record 0x%08x, model expects 0x%08x", record, expected);
+      if (!expected.matches(record))
+        harness_.fail("config record 0x%08x, model expects %s", record,
+                      expected.describe().c_str());
     }
   }
 
@@ -436,9 +448,9 @@ class ConfigTest {
     }
     outcome.accepted = vox::record_type(decision) == vox::kRecCommit;
     const auto expected = ref_.apply(vox::cfg_word(vox::kCfgCommit, 0), !outcome.accepted);
-    if (!expected || *expected != decision) {
-      harness_.fail("sweep: offset %d: record 0x%08x, model expects 0x%08x", outcome.offset,
-                    decision, expected ? *expected : 0u);
+    if (!expected || !expected->matches(decision)) {
+      harness_.fail("sweep: offset %d: record 0x%08x, model expects %s", outcome.offset,
+                    decision, expected ? expected->describe().c_str() : "none");
     }
     // Spec, Pipeline and ready: lock is sampled in the cycle before h + 1 and
     // rises at the synchronizer output edge S, which is crossing or
@@ -567,8 +579,21 @@ class ConfigTest {
         {vox::cfg_word(0x21, 100), vox::kCfgBadIndex, "unknown index 0x21"},
         {vox::cfg_word(0x30, 0xFFFFFF), vox::kCfgBadIndex, "bad index before bad value"},
         {vox::cfg_word(vox::kCfgReadBit | 0x7F, 0), vox::kCfgBadIndex, "READ of 0x7f"},
-        {vox::cfg_word(vox::kCfgReadBit | vox::kCfgCommit, 0), vox::kCfgBadIndex,
-         "READ of COMMIT"},
+        {vox::cfg_word(0xF0, 0), vox::kCfgBadIndex, "shadow READ of STATUS"},
+        {vox::cfg_word(0xF1, 0), vox::kCfgBadIndex, "shadow READ of the commit count"},
+        {vox::cfg_word(0xF2, 0), vox::kCfgBadIndex, "shadow READ of the stall counter"},
+        {vox::cfg_word(0xF3, 0), vox::kCfgBadIndex, "shadow READ of 0x33"},
+        {vox::cfg_word(0xE1, 0), vox::kCfgBadIndex, "shadow READ of 0x21"},
+        {vox::cfg_word(0xB3, 0), vox::kCfgBadIndex, "READ of 0x33"},
+        {vox::cfg_word(0xBF, 0), vox::kCfgBadIndex, "READ of 0x3f"},
+        {vox::cfg_word(vox::kCfgCommitCount, 0), vox::kCfgBadIndex,
+         "write of the commit count"},
+        {vox::cfg_word(vox::kCfgStallCount, 5), vox::kCfgBadIndex,
+         "write of the stall counter"},
+        {vox::cfg_word(vox::kCfgReadBit | vox::kCfgStatus, 1), vox::kCfgBadValue,
+         "READ of STATUS with value 1"},
+        {vox::cfg_word(vox::kCfgReadBit | vox::kCfgShadowBit | vox::kCfgThreshold, 0x800000),
+         vox::kCfgBadValue, "shadow READ with value bit 23"},
         {vox::cfg_word(vox::kCfgThreshold, 63), vox::kCfgThresholdLow, "threshold 63"},
         {vox::cfg_word(vox::kCfgThreshold, 0), vox::kCfgThresholdLow, "threshold 0"},
         {vox::cfg_word(vox::kCfgThreshold, 0x100000 | 200), vox::kCfgBadValue,
@@ -591,6 +616,14 @@ class ConfigTest {
                        vox::kCfgBadIndex, "READ of a bank beyond N_BIDIR"});
       words.push_back({vox::cfg_word(vox::kCfgReadBit | (vox::kCfgSafeOeBase + beyond), 0),
                        vox::kCfgBadIndex, "READ of an oe bank beyond N_BIDIR"});
+      words.push_back({vox::cfg_word(vox::kCfgReadBit | vox::kCfgShadowBit |
+                                         (vox::kCfgSafeOBase + beyond),
+                                     0),
+                       vox::kCfgBadIndex, "shadow READ of a bank beyond N_BIDIR"});
+      words.push_back({vox::cfg_word(vox::kCfgReadBit | vox::kCfgShadowBit |
+                                         (vox::kCfgSafeOeBase + beyond),
+                                     0),
+                       vox::kCfgBadIndex, "shadow READ of an oe bank beyond N_BIDIR"});
     }
     const int last_bank = banks - 1;
     const uint32_t partial = ~bank_mask(last_bank) & 0xFFFFu;
@@ -686,6 +719,164 @@ class ConfigTest {
     check_active("after READ of every field");
   }
 
+  // ------------------------------------------------------------ readback
+  // One READ on its own; returns the READBACK value (or fails). The record is
+  // also checked against the model by collect() and by the harness.
+  uint32_t read_value(uint32_t index, const char* what, uint64_t* handshake = nullptr) {
+    settle();
+    cfg_records_.clear();
+    const uint64_t shakes = harness_.cfg_handshakes();
+    send(vox::cfg_word(index, 0), false);
+    settle();
+    if (handshake) {
+      if (harness_.cfg_handshakes() != shakes + 1)
+        harness_.fail("%s: READ 0x%02x not taken once", what, index);
+      *handshake = harness_.last_cfg_handshake_cycle();
+    }
+    for (uint32_t record : cfg_records_) {
+      if (vox::record_type(record) == vox::kRecReadback && vox::record_tag(record) == (index & 0x7Fu))
+        return vox::record_value(record);
+    }
+    harness_.fail("%s: no READBACK for READ 0x%02x", what, index);
+    return 0;
+  }
+
+  // STATUS as the specification lays it out; the test states what it set up.
+  void expect_status(uint32_t state, bool lock, bool poisoned, bool owned, const char* what) {
+    const uint32_t want = state | (lock ? vox::kStatusLockBit : 0u) |
+                          (poisoned ? vox::kStatusPoisonedBit : 0u) |
+                          (owned ? vox::kStatusOwnedBit : 0u);
+    const uint32_t got = read_value(vox::kCfgReadBit | vox::kCfgStatus, what);
+    ++status_reads_;
+    if (got != want) {
+      ++status_mismatches_;
+      harness_.fail("%s: STATUS 0x%05x, expected 0x%05x (state %u, lock %d, poisoned %d, owned %d)",
+                    what, got, want, state, lock, poisoned, owned);
+    }
+  }
+
+  // The stall counter with tck stopped: h - e1 + 0 or + 1 (spec: Latency
+  // budget, the counter after edge h; e1 the first clk_sys edge after the
+  // last tck rising edge).
+  void expect_stall_count(const char* what) {
+    uint64_t handshake = 0;
+    const uint32_t got = read_value(vox::kCfgReadBit | vox::kCfgStallCount, what, &handshake);
+    const uint64_t period = harness_.clk_period();
+    const uint64_t e1 = harness_.last_tck_rise() / period + 1;
+    const int64_t base = static_cast<int64_t>(handshake) - static_cast<int64_t>(e1);
+    const int64_t offset = static_cast<int64_t>(got) - base;
+    ++stall_reads_;
+    stall_offset_min_ = std::min(stall_offset_min_, offset);
+    stall_offset_max_ = std::max(stall_offset_max_, offset);
+    if (base < 8) harness_.fail("%s: stall counter read too close to the last tck edge", what);
+    if (offset < 0 || offset > 1)
+      harness_.fail("%s: stall counter %u, expected %" PRId64 " or %" PRId64
+                    " (handshake %" PRIu64 ", e1 %" PRIu64 ")",
+                    what, got, base, base + 1, handshake, e1);
+  }
+
+  // Shadow and active READs of every field around a COMMIT; the commit
+  // count; STATUS in IDLE, poisoned, ARMED under EXTEST, TRIPPED after a
+  // stall and TRIPPED with the pins back with the core; the stall counter
+  // in ARMED and TRIPPED and saturated.
+  void readback() {
+    settle();
+    const int banks = harness_.params().n_banks();
+    const PinSet old_set{ref_.active.safe_o, ref_.active.safe_oe, ref_.active.threshold};
+    const PinSet set = random_set(kStallMinThresholdForRead + harness_.rand_below(20000));
+    write_set(set);
+    settle();
+    auto check_fields = [&](const PinSet& want, bool shadow, const char* what) {
+      const uint32_t read_bit = vox::kCfgReadBit | (shadow ? vox::kCfgShadowBit : 0u);
+      for (int bank = 0; bank < banks; ++bank) {
+        const uint32_t o = read_value(read_bit | (vox::kCfgSafeOBase + bank), what);
+        const uint32_t oe = read_value(read_bit | (vox::kCfgSafeOeBase + bank), what);
+        if (o != ref_.bank_bits(want.safe_o, bank) || oe != ref_.bank_bits(want.safe_oe, bank))
+          harness_.fail("%s: bank %d reads o=0x%04x oe=0x%04x, written 0x%04x/0x%04x", what,
+                        bank, o, oe, ref_.bank_bits(want.safe_o, bank),
+                        ref_.bank_bits(want.safe_oe, bank));
+      }
+      const uint32_t threshold = read_value(read_bit | vox::kCfgThreshold, what);
+      if (threshold != want.threshold)
+        harness_.fail("%s: threshold reads %u, written %u", what, threshold, want.threshold);
+    };
+    // Written, not committed: the shadow has it, the active set does not.
+    check_fields(set, true, "shadow READ before COMMIT");
+    check_fields(old_set, false, "active READ before COMMIT");
+    const uint32_t count_before = read_value(vox::kCfgReadBit | vox::kCfgCommitCount, "count");
+    commit_unlocked();
+    settle();
+    check_fields(set, false, "active READ after COMMIT");
+    check_fields(set, true, "shadow READ after COMMIT");
+    const uint32_t count_after = read_value(vox::kCfgReadBit | vox::kCfgCommitCount, "count");
+    if (count_after != ((count_before + 1) & vox::kCommitCountMask) || count_after != ref_.commit_count)
+      harness_.fail("commit count %u after a COMMIT, %u before it (model %u)", count_after,
+                    count_before, ref_.commit_count);
+    check_active("after the readback COMMIT");
+
+    // IDLE, then poisoned, then clean again.
+    expect_status(vox::kGuardIdle, false, false, false, "IDLE");
+    send(vox::cfg_word(0x33, 0), false);
+    expect_status(vox::kGuardIdle, false, true, false, "IDLE, poisoned");
+    send(vox::cfg_word(vox::kCfgDiscard, 0), false);
+    expect_status(vox::kGuardIdle, false, false, false, "IDLE after DISCARD");
+
+    // ARMED: EXTEST with tck stopped below a long threshold.
+    send(vox::cfg_word(vox::kCfgThreshold, kReadbackLongThreshold), false);
+    commit_unlocked();
+    settle();
+    harness_.ir_scan(harness_.params().extest_op, vox::kRunIdle);
+    harness_.tap_run();
+    harness_.run_cycles(16);
+    expect_status(vox::kGuardArmed, true, false, true, "ARMED under EXTEST");
+    for (int read = 0; read < kStallReads; ++read) {
+      harness_.run_cycles(harness_.rand_below(300));
+      expect_stall_count("stall counter, ARMED");
+    }
+    if (harness_.guard_tripped()) harness_.fail("readback: tripped below the threshold");
+    tap_reset_and_release();
+
+    // TRIPPED after a stall, with the pins owned and then back with the core.
+    send(vox::cfg_word(vox::kCfgThreshold, kWorkThreshold), false);
+    commit_unlocked();
+    settle();
+    harness_.ir_scan(harness_.params().extest_op, vox::kRunIdle);
+    harness_.tap_run();
+    if (!harness_.run_until([this] { return harness_.guard_tripped(); }, kWorkThreshold + 100))
+      harness_.fail("readback: no trip with threshold %u", kWorkThreshold);
+    harness_.run_cycles(8);
+    expect_status(vox::kGuardTripped, true, false, true, "TRIPPED");
+    expect_stall_count("stall counter, TRIPPED");
+    harness_.ir_scan(harness_.params().sample_op, vox::kRunIdle);
+    harness_.tap_run();
+    harness_.run_cycles(16);
+    expect_status(vox::kGuardTripped, true, false, false, "TRIPPED, SAMPLE loaded");
+    harness_.run_cycles(harness_.rand_below(200));
+    expect_stall_count("stall counter, TRIPPED under SAMPLE");
+    tap_reset_and_release();
+    harness_.run_cycles(8);
+    expect_status(vox::kGuardIdle, false, false, false, "IDLE after the release");
+
+    // The counter saturates at 2^20 - 1 and runs in IDLE too.
+    harness_.set_random_inputs(false);
+    harness_.run_cycles(vox::kStallCountMax + 16);
+    harness_.set_random_inputs(true);
+    const uint32_t saturated =
+        read_value(vox::kCfgReadBit | vox::kCfgStallCount, "saturated stall counter");
+    if (saturated != vox::kStallCountMax)
+      harness_.fail("stall counter %u after 2^20 cycles without tck, expected %u", saturated,
+                    vox::kStallCountMax);
+
+    const bool stall_met = stall_reads_ > 0 && stall_offset_min_ >= 0 && stall_offset_max_ <= 1;
+    std::printf("FIGURE readback_stall_count_offset min=%" PRId64 " max=%" PRId64
+                " target=0..1 reads=%d %s\n",
+                stall_offset_min_, stall_offset_max_, stall_reads_, stall_met ? "met" : "MISSED");
+    std::printf("FIGURE readback_status_mismatches value=%d target=0 reads=%d %s\n",
+                status_mismatches_, status_reads_, status_mismatches_ == 0 ? "met" : "MISSED");
+    send(vox::cfg_word(vox::kCfgDiscard, 0), false);
+    settle();
+  }
+
   // rst_sys in operation: both sets back to the parameters, count cleared.
   void reset_in_operation() {
     write_set(random_set(kWorkThreshold));
@@ -700,6 +891,8 @@ class ConfigTest {
     expected_cfg_.clear();
     check_active("after rst_sys");
     read_all();
+    if (read_value(vox::kCfgReadBit | vox::kCfgCommitCount, "count after rst_sys") != 0)
+      harness_.fail("commit count not 0 after rst_sys");
     write_set(random_set(kWorkThreshold));
     commit_unlocked();  // count restarts at 1
     settle();
@@ -787,7 +980,14 @@ class ConfigTest {
   Harness harness_;
   CfgModel ref_;
   ActiveSetProbe probe_;
-  std::deque<uint32_t> expected_cfg_;
+  std::deque<vox::RecordMatch> expected_cfg_;
+  std::vector<uint32_t> cfg_records_;
+  // Readback figures: the stall counter READ minus h - e1 (spec window 0..1).
+  int64_t stall_offset_min_ = INT64_MAX;
+  int64_t stall_offset_max_ = INT64_MIN;
+  int stall_reads_ = 0;
+  int status_reads_ = 0;
+  int status_mismatches_ = 0;
 };
 
 }  // namespace

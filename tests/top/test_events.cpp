@@ -267,7 +267,7 @@ class EventsTest {
         harness_.cfg_send(word);
         const auto record = ref_.apply(word, false);
         board_.expect(*record);
-        return *record;
+        return record->record;
       };
       const uint32_t first_read = read_word(vox::kCfgThreshold);
       harness_.run_cycles(10);

@@ -108,10 +108,12 @@ class SoakTest {
       uint32_t index = 0;
       uint32_t value = 0;
       switch (harness_.rand_below(12)) {
+        // Bank words: within the bank's pins (so that a partly used last
+        // bank is written too) or with any of the 16 bits set.
         case 0:
-        case 1: index = vox::kCfgSafeOBase + bank; value = harness_.rand32() & 0xFFFFu; break;
+        case 1: index = vox::kCfgSafeOBase + bank; value = bank_value(bank); break;
         case 2:
-        case 3: index = vox::kCfgSafeOeBase + bank; value = harness_.rand32() & 0xFFFFu; break;
+        case 3: index = vox::kCfgSafeOeBase + bank; value = bank_value(bank); break;
         case 4:
           index = vox::kCfgThreshold;
           value = kMinThreshold - 8 + harness_.rand_below(kThresholdSpan);
@@ -119,7 +121,8 @@ class SoakTest {
         case 5:
         case 6: index = vox::kCfgCommit; break;
         case 7: index = vox::kCfgDiscard; break;
-        case 8: index = vox::kCfgReadBit | (harness_.rand32() & 0x3Fu); break;
+        // READ of the active or the shadow set.
+        case 8: index = vox::kCfgReadBit | (harness_.rand32() & 0x7Fu); break;
         case 9: index = vox::kCfgReadBit | vox::kCfgThreshold; break;
         case 10: index = harness_.rand32() & 0xFFu; value = harness_.rand32() & 0xFFFFFFu; break;
         default: index = vox::kCfgCommit; value = 1u << harness_.rand_below(24); break;
@@ -127,6 +130,11 @@ class SoakTest {
       harness_.cfg_send(vox::cfg_word(index, value));
     }
     ++word_bursts_;
+  }
+
+  uint32_t bank_value(int bank) {
+    const uint32_t bits = harness_.rand32() & 0xFFFFu;
+    return harness_.chance(0.75) ? bits & harness_.cfg_model().bank_mask(bank) : bits;
   }
 
   std::vector<uint8_t> random_bits(int count) {

@@ -1,6 +1,6 @@
 // Standard TAP behaviour (spec: TAP controller, Instructions, Boundary-scan
 // register): all 16 states and 32 transitions, Capture-IR and its guard bit,
-// Test-Logic-Reset by trst_n and by five TMS = 1 clocks, all 32 opcodes, and
+// Test-Logic-Reset by trst_n and by five TMS = 1 clocks, every opcode, and
 // the BSR under SAMPLE/PRELOAD and EXTEST. Expected values are the spec's; the
 // harness also checks every TDO bit, the IR, the state and the pins.
 #include <cstdio>
@@ -264,7 +264,11 @@ int main(int argc, char** argv) {
   h.set_random_inputs(true);
   h.tms_reset(5);
   h.tap_run();
-  h.figure("opcodes_checked", opcodes_ok, "32", opcodes_ok == 32);
+  // Every opcode of the IR: 2^IR_LEN of them.
+  const int opcodes_all = 1 << h.params().ir_len;
+  char opcodes_target[16];
+  snprintf(opcodes_target, sizeof opcodes_target, "%d", opcodes_all);
+  h.figure("opcodes_checked", opcodes_ok, opcodes_target, opcodes_ok == opcodes_all);
 
   // ---- BSR under SAMPLE/PRELOAD and EXTEST with random patterns and random
   // core values; the harness checks every captured bit against the model.

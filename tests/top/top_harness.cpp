@@ -12,6 +12,27 @@
 
 namespace vox {
 
+// The Verilated top and the reference model must be built from one parameter
+// set (tests/top/params.mk); the parameters are public through
+// tests/top/top_public.vlt.
+using VerilatedRoot = Vvox_scan___024root;
+static_assert(VerilatedRoot::vox_scan__DOT__N_BIDIR == VOX_N_BIDIR, "N_BIDIR differs");
+static_assert(VerilatedRoot::vox_scan__DOT__N_IN == VOX_N_IN, "N_IN differs");
+static_assert(VerilatedRoot::vox_scan__DOT__IR_LEN == VOX_IR_LEN, "IR_LEN differs");
+static_assert(VerilatedRoot::vox_scan__DOT__IDCODE == VOX_IDCODE, "IDCODE differs");
+static_assert(VerilatedRoot::vox_scan__DOT__IDCODE_OP == VOX_IDCODE_OP, "IDCODE_OP differs");
+static_assert(VerilatedRoot::vox_scan__DOT__SAMPLE_OP == VOX_SAMPLE_OP, "SAMPLE_OP differs");
+static_assert(VerilatedRoot::vox_scan__DOT__EXTEST_OP == VOX_EXTEST_OP, "EXTEST_OP differs");
+static_assert(VerilatedRoot::vox_scan__DOT__STALL_CYCLES == VOX_STALL_CYCLES,
+              "STALL_CYCLES differs");
+static_assert(VerilatedRoot::vox_scan__DOT__RESET_SAFE_O == VOX_RESET_SAFE_O,
+              "RESET_SAFE_O differs");
+static_assert(VerilatedRoot::vox_scan__DOT__RESET_SAFE_OE == VOX_RESET_SAFE_OE,
+              "RESET_SAFE_OE differs");
+// The harness carries every pin vector in one 32-bit word.
+static_assert(VOX_N_BIDIR + VOX_N_IN <= 32, "the harness handles at most 32 pins");
+static_assert(VOX_IR_LEN <= 20, "the harness handles an IR of at most 20 bits");
+
 namespace {
 
 constexpr int kMaxFailLines = 40;
@@ -328,7 +349,10 @@ void Harness::post_edge(bool rst_sampled, bool cfg_handshake, uint32_t cfg_word,
     if (cfg_input_valid_) {
       const bool was_commit = (cfg_input_word_ >> 24) == kCfgCommit;
       const uint32_t count_before = cfg_model_.commit_count;
-      const std::optional<uint32_t> record = cfg_model_.apply(cfg_input_word_, lock_sampled);
+      // A READ of STATUS or of the stall counter samples the guard in the
+      // cycle before this edge; the guard model bounds what it may read.
+      const std::optional<RecordMatch> record =
+          cfg_model_.apply(cfg_input_word_, lock_sampled, guard_model_.read_view());
       if (record) {
         scoreboard_.expect(*record);
         ++cfg_records_outstanding_;
@@ -429,6 +453,19 @@ void Harness::drive_inputs() {
     case kReadyNever: dut_->m_evt_ready = 0; break;
     case kReadyRandom: dut_->m_evt_ready = chance(ready_probability_); break;
   }
+  eval(false);
+}
+
+void Harness::set_inputs(uint32_t core_o, uint32_t core_oe, uint32_t pad_i) {
+  random_inputs_ = false;
+  for (int pin = 0; pin < params_.n_bidir; ++pin) {
+    core_o_vec_[pin] = (core_o >> pin) & 1u;
+    core_oe_vec_[pin] = (core_oe >> pin) & 1u;
+  }
+  for (int pin = 0; pin < params_.n_pads(); ++pin) pad_i_vec_[pin] = (pad_i >> pin) & 1u;
+  dut_->core_o = mask_of(core_o_vec_);
+  dut_->core_oe = mask_of(core_oe_vec_);
+  dut_->pad_i = mask_of(pad_i_vec_);
   eval(false);
 }
 

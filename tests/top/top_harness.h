@@ -140,6 +140,9 @@ class Harness {
   const TckModel& tck_model() const { return tck_model_; }
   const CfgModel& cfg_model() const { return cfg_model_; }
   const GuardModel& guard_model() const { return guard_model_; }
+  // For tck faster than f_clk_sys / 4 only: early trips are counted by the
+  // guard model instead of failed (spec: Latency budget, Aliasing).
+  void allow_early_trips(bool allow) { guard_model_.allow_early_trips(allow); }
   const GuardRecordSlots& guard_slots() const { return guard_slots_; }
   Scoreboard& scoreboard() { return scoreboard_; }
   const VoxParams& params() const { return params_; }
@@ -169,6 +172,9 @@ class Harness {
   // Random core_o/core_oe/pad_i every clk_sys cycle (default on); off holds
   // the last values.
   void set_random_inputs(bool enable) { random_inputs_ = enable; }
+  // Holds core_o, core_oe and pad_i at these values from now on (random
+  // inputs off); pin 0 in bit 0.
+  void set_inputs(uint32_t core_o, uint32_t core_oe, uint32_t pad_i);
 
   // ---- results
   void fail(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
