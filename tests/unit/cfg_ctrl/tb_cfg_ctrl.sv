@@ -1,8 +1,10 @@
 // Unit test of vox_scan_cfg_ctrl against a cycle model of the specification's
 // Configuration section: shadow and active sets, the error checks in order,
-// poison, DISCARD, READ, locked COMMIT, the commit count, the accept enable,
-// input and record registers behind s_cfg_ready, back-pressure, rst_sys at
-// random points and words held valid through rst_sys (void on a reset edge).
+// poison, DISCARD, READ of the active and the shadow set, the read-only
+// STATUS, commit count and stall counter (guard inputs driven here), locked
+// COMMIT, the commit count, the accept enable, input and record registers
+// behind s_cfg_ready, back-pressure, rst_sys at random points and words held
+// valid through rst_sys (void on a reset edge).
 
 module tb_cfg_ctrl #(
     parameter int N_BIDIR = 16,
@@ -39,6 +41,32 @@ module tb_cfg_ctrl #(
   localparam int LOCK_LOW = 0;
   localparam int LOCK_HIGH = 1;
   localparam int LOCK_RANDOM = 2;
+  // cfg_lock as the stall guard makes it from the driven guard inputs.
+  localparam int LOCK_FROM_GUARD = 3;
+  // Guard inputs (guard_state, guard_owned, stall_count): held at the hold_*
+  // values, random (a guard-like counter or any value), or each cycle's own
+  // number, so that a READ shows the cycle it sampled.
+  localparam int STATUS_HOLD = 0;
+  localparam int STATUS_RANDOM = 1;
+  localparam int STATUS_EDGES = 2;
+
+  // Typed from the specification's Configuration section: READ bit, shadow
+  // bit, read-only fields and the STATUS bits.
+  localparam int SPEC_READ_BIT = 7;
+  localparam int SPEC_SHADOW_BIT = 6;
+  localparam logic [5:0] FIELD_THRESHOLD = 6'h20;
+  localparam logic [5:0] FIELD_STATUS = 6'h30;
+  localparam logic [5:0] FIELD_COMMIT_COUNT = 6'h31;
+  localparam logic [5:0] FIELD_STALL_COUNT = 6'h32;
+  localparam logic [7:0] READ_STATUS = 8'hB0;
+  localparam logic [7:0] READ_COMMIT_COUNT = 8'hB1;
+  localparam logic [7:0] READ_STALL_COUNT = 8'hB2;
+  localparam logic [7:0] SHADOW_READ_BASE = 8'hC0;
+  localparam int SPEC_STATUS_LOCK_BIT = 2;
+  localparam int SPEC_STATUS_POISON_BIT = 3;
+  localparam int SPEC_STATUS_OWNED_BIT = 4;
+  localparam logic [19:0] STALL_COUNT_MAX = 20'hF_FFFF;
+  localparam logic [19:0] STALL_RELOAD = 20'd3;
 
   // ------------------------------------------------------------------ DUT
   logic clk_sys = 1'b0;
@@ -47,6 +75,9 @@ module tb_cfg_ctrl #(
   logic [31:0] s_cfg_data = '0;
   logic cfg_lock = 1'b0;
   logic m_rec_ready = 1'b0;
+  logic [1:0] guard_state = GUARD_IDLE;
+  logic guard_owned = 1'b0;
+  logic [19:0] stall_count = 20'd3;
   wire s_cfg_ready;
   wire [N_BIDIR-1:0] safe_o;
   wire [N_BIDIR-1:0] safe_oe;
@@ -66,6 +97,9 @@ module tb_cfg_ctrl #(
       .s_cfg_ready    (s_cfg_ready),
       .s_cfg_data     (s_cfg_data),
       .cfg_lock       (cfg_lock),
+      .guard_state    (guard_state),
+      .guard_owned    (guard_owned),
+      .stall_count    (stall_count),
       .safe_o         (safe_o),
       .safe_oe        (safe_oe),
       .stall_threshold(stall_threshold),
@@ -88,6 +122,13 @@ module tb_cfg_ctrl #(
     logic [31:0] record;
     logic        committed;
   } apply_t;
+
+  // The guard inputs as they stand in the cycle a word is applied.
+  typedef struct packed {
+    logic [1:0]  state;
+    logic        owned;
+    logic [19:0] count;
+  } guard_in_t;
 
   int errors = 0;
   int seed = 0;
@@ -134,16 +175,36 @@ module tb_cfg_ctrl #(
     return bits;
   endfunction
 
-  function automatic logic is_field(input logic [6:0] field);
-    if (field == CFG_THRESHOLD[6:0]) return 1'b1;
-    if (field < CFG_THRESHOLD[6:0]) return int'(field[3:0]) < N_BANKS;
+  // A READ's tag is index[6:0]: bit 6 selects the shadow set, [5:0] is the
+  // field. Banks and the threshold read from either set; the read-only
+  // fields (STATUS and the two counts) only from the active READ.
+  function automatic logic read_field_known(input logic [6:0] tag);
+    logic [5:0] field;
+    logic       shadow;
+    field  = tag[5:0];
+    shadow = tag[SPEC_SHADOW_BIT];
+    if (field == FIELD_THRESHOLD) return 1'b1;
+    if (field < FIELD_THRESHOLD) return int'(field[3:0]) < N_BANKS;
+    if (field == FIELD_STATUS || field == FIELD_COMMIT_COUNT || field == FIELD_STALL_COUNT)
+      return !shadow;
     return 1'b0;
   endfunction
 
-  function automatic logic [19:0] field_value(input cfg_set_t set_value, input logic [6:0] field);
-    if (field == CFG_THRESHOLD[6:0]) return set_value.threshold;
-    if (field < CFG_SAFE_OE_BASE[6:0]) return {4'h0, bank_bits(set_value.o, int'(field[3:0]))};
+  function automatic logic [19:0] field_value(input cfg_set_t set_value, input logic [5:0] field);
+    if (field == FIELD_THRESHOLD) return set_value.threshold;
+    if (field < CFG_SAFE_OE_BASE[5:0]) return {4'h0, bank_bits(set_value.o, int'(field[3:0]))};
     return {4'h0, bank_bits(set_value.oe, int'(field[3:0]))};
+  endfunction
+
+  function automatic logic [19:0] status_value(input guard_in_t guard_in, input logic lock,
+                                               input logic poisoned);
+    logic [19:0] value;
+    value = '0;
+    value[1:0] = guard_in.state;
+    value[SPEC_STATUS_LOCK_BIT] = lock;
+    value[SPEC_STATUS_POISON_BIT] = poisoned;
+    value[SPEC_STATUS_OWNED_BIT] = guard_in.owned;
+    return value;
   endfunction
 
   // Codes 1 to 3, from the word alone, in the specification's order; 0 passes.
@@ -154,8 +215,8 @@ module tb_cfg_ctrl #(
     index = word[CFG_INDEX_MSB:CFG_INDEX_LSB];
     value = word[CFG_VALUE_MSB:CFG_VALUE_LSB];
     bank  = int'(index[3:0]);
-    if (index[CFG_READ_BIT]) begin
-      if (!is_field(index[6:0])) return CFG_ERR_BAD_INDEX;
+    if (index[SPEC_READ_BIT]) begin
+      if (!read_field_known(index[6:0])) return CFG_ERR_BAD_INDEX;
       return (value != 24'h0) ? CFG_ERR_BAD_VALUE : 20'd0;
     end
     if (index < CFG_THRESHOLD) begin
@@ -227,6 +288,17 @@ module tb_cfg_ctrl #(
   int cov_void_record_words = 0;
   int cov_void_plain_words = 0;
   int cov_held_taken_after_reset = 0;
+  // READs of the read-only fields and of the shadow set.
+  int cov_status_state[4];
+  int cov_status_lock[2];
+  int cov_status_poison[2];
+  int cov_status_owned[2];
+  int cov_commit_count_nonzero = 0;
+  int cov_stall_reload = 0;
+  int cov_stall_max = 0;
+  int cov_stall_other = 0;
+  int cov_shadow_differs = 0;
+  int cov_shadow_poisoned = 0;
 
   function automatic void model_reset();
     m_active = reset_set();
@@ -258,8 +330,44 @@ module tb_cfg_ctrl #(
     else if (index == CFG_DISCARD) cov_out_discard++;
   endfunction
 
-  // Edge h + 1 of a word taken at edge h; lock is cfg_lock in the cycle before.
-  function automatic apply_t model_apply(input logic [31:0] word, input logic lock);
+  // The value a READ returns, from the set it names or the read-only field.
+  function automatic logic [19:0] read_value(input logic [6:0] tag, input guard_in_t guard_in,
+                                             input logic lock);
+    logic [5:0] field;
+    field = tag[5:0];
+    if (field == FIELD_STATUS) return status_value(guard_in, lock, m_poison);
+    if (field == FIELD_COMMIT_COUNT) return m_count;
+    if (field == FIELD_STALL_COUNT) return guard_in.count;
+    if (tag[SPEC_SHADOW_BIT]) return field_value(m_shadow, field);
+    return field_value(m_active, field);
+  endfunction
+
+  function automatic void cover_read(input logic [6:0] tag, input guard_in_t guard_in,
+                                     input logic lock);
+    logic [5:0] field;
+    field = tag[5:0];
+    cov_read_field[tag]++;
+    if (field == FIELD_STATUS) begin
+      cov_status_state[guard_in.state]++;
+      cov_status_lock[lock]++;
+      cov_status_poison[m_poison]++;
+      cov_status_owned[guard_in.owned]++;
+    end else if (field == FIELD_COMMIT_COUNT) begin
+      if (m_count != 20'd0) cov_commit_count_nonzero++;
+    end else if (field == FIELD_STALL_COUNT) begin
+      if (guard_in.count == STALL_RELOAD) cov_stall_reload++;
+      else if (guard_in.count == STALL_COUNT_MAX) cov_stall_max++;
+      else cov_stall_other++;
+    end else if (tag[SPEC_SHADOW_BIT]) begin
+      if (field_value(m_shadow, field) != field_value(m_active, field)) cov_shadow_differs++;
+      if (m_poison) cov_shadow_poisoned++;
+    end
+  endfunction
+
+  // Edge h + 1 of a word taken at edge h; lock and the guard inputs are those
+  // of the cycle before.
+  function automatic apply_t model_apply(input logic [31:0] word, input logic lock,
+                                         input guard_in_t guard_in);
     apply_t        result;
     logic   [ 7:0] index;
     logic   [23:0] value;
@@ -282,10 +390,11 @@ module tb_cfg_ctrl #(
       result.record = error_record(index, code);
       return result;
     end
-    if (index[CFG_READ_BIT]) begin
-      cov_read_field[index[6:0]]++;
+    if (index[SPEC_READ_BIT]) begin
+      // READ neither changes nor poisons anything.
+      cover_read(index[6:0], guard_in, lock);
       result.has_record = 1'b1;
-      result.record = make_record(EVT_READBACK, index[6:0], field_value(m_active, index[6:0]));
+      result.record = make_record(EVT_READBACK, index[6:0], read_value(index[6:0], guard_in, lock));
       return result;
     end
     if (index < CFG_THRESHOLD) begin
@@ -454,6 +563,21 @@ module tb_cfg_ctrl #(
   int ready_mode = READY_ALWAYS;
   int ready_pct = 50;
   int lock_mode = LOCK_LOW;
+  int status_mode = STATUS_RANDOM;
+  logic [1:0] hold_state = GUARD_IDLE;
+  logic hold_owned = 1'b0;
+  logic [19:0] hold_count = STALL_RELOAD;
+  // STATUS_RANDOM: the counter reloads, counts or jumps, as a guard's would.
+  int count_reload_odds = 40;
+  int status_change_odds = 8;
+
+  function automatic guard_in_t current_guard_in();
+    guard_in_t guard_in;
+    guard_in.state = guard_state;
+    guard_in.owned = guard_owned;
+    guard_in.count = stall_count;
+    return guard_in;
+  endfunction
 
   always @(posedge clk_sys) begin
     apply_t result;
@@ -508,7 +632,7 @@ module tb_cfg_ctrl #(
         if (m_in_valid) begin
           cfg_set_t active_before_apply;
           active_before_apply = m_active;
-          result = model_apply(m_in_word, cfg_lock);
+          result = model_apply(m_in_word, cfg_lock, current_guard_in());
           if (result.has_record) begin
             if (m_rec_v) fail("TB: model record register overrun");
             m_rec_v = 1'b1;
@@ -584,10 +708,36 @@ module tb_cfg_ctrl #(
       READY_NEVER: m_rec_ready = 1'b0;
       default: m_rec_ready = ($urandom_range(0, 99) < ready_pct);
     endcase
+    case (status_mode)
+      STATUS_HOLD: begin
+        guard_state = hold_state;
+        guard_owned = hold_owned;
+        stall_count = hold_count;
+      end
+      STATUS_EDGES: begin
+        // Each cycle's own number: a READ shows which cycle it sampled.
+        guard_state = 2'(edges);
+        guard_owned = edges[2];
+        stall_count = 20'(edges);
+      end
+      default: begin
+        if ($urandom_range(0, status_change_odds - 1) == 0) guard_state = 2'($urandom);
+        if ($urandom_range(0, status_change_odds - 1) == 0) guard_owned = 1'($urandom);
+        case ($urandom_range(
+            0, count_reload_odds - 1
+        ))
+          0: stall_count = STALL_RELOAD;
+          1: stall_count = 20'($urandom);
+          2: stall_count = STALL_COUNT_MAX - 20'($urandom_range(0, 4));
+          default: if (stall_count != STALL_COUNT_MAX) stall_count = stall_count + 20'd1;
+        endcase
+      end
+    endcase
     case (lock_mode)
-      LOCK_LOW:  cfg_lock = 1'b0;
+      LOCK_LOW: cfg_lock = 1'b0;
       LOCK_HIGH: cfg_lock = 1'b1;
-      default:   cfg_lock = ($urandom_range(0, 1) != 0);
+      LOCK_FROM_GUARD: cfg_lock = guard_owned || (guard_state != GUARD_IDLE);
+      default: cfg_lock = ($urandom_range(0, 1) != 0);
     endcase
   end
 
@@ -735,6 +885,34 @@ module tb_cfg_ctrl #(
     want(make_record(EVT_READBACK, CFG_THRESHOLD[6:0], expected.threshold));
   endtask
 
+  // The same through shadow READs (0xC0 + field, tag 0x40 + field).
+  task automatic read_all_shadow(input cfg_set_t expected);
+    logic [6:0] tag;
+    for (int bank = 0; bank < N_BANKS; bank++) begin
+      tag = 7'h40 + CFG_SAFE_O_BASE[6:0] + 7'(bank);
+      send(read_word(tag));
+      want(make_record(EVT_READBACK, tag, {4'h0, bank_bits(expected.o, bank)}));
+      tag = 7'h40 + CFG_SAFE_OE_BASE[6:0] + 7'(bank);
+      send(read_word(tag));
+      want(make_record(EVT_READBACK, tag, {4'h0, bank_bits(expected.oe, bank)}));
+    end
+    tag = 7'h40 + 7'(FIELD_THRESHOLD);
+    send(read_word(tag));
+    want(make_record(EVT_READBACK, tag, expected.threshold));
+  endtask
+
+  // A STATUS READ with the guard inputs held: the value the specification
+  // gives for them.
+  task automatic read_status(input logic [1:0] state, input logic owned, input logic lock,
+                             input logic poisoned);
+    guard_in_t guard_in;
+    guard_in.state = state;
+    guard_in.owned = owned;
+    guard_in.count = '0;
+    send({READ_STATUS, 24'h0});
+    want(make_record(EVT_READBACK, READ_STATUS[6:0], status_value(guard_in, lock, poisoned)));
+  endtask
+
   // Commits a set with cfg_lock low; returns the count the COMMIT carries.
   task automatic commit_set(input cfg_set_t set_value, input string what);
     logic [19:0] count;
@@ -746,6 +924,9 @@ module tb_cfg_ctrl #(
     send(WORD_COMMIT);
     want(make_record(EVT_COMMIT, 7'd0, count));
     read_all(set_value);
+    read_all_shadow(set_value);
+    send({READ_COMMIT_COUNT, 24'h0});
+    want(make_record(EVT_READBACK, READ_COMMIT_COUNT[6:0], count));
     end_check(what);
     expect_active(set_value, what);
   endtask
@@ -754,6 +935,9 @@ module tb_cfg_ctrl #(
   task automatic scenario_reset_values();
     begin_check();
     read_all(reset_set());
+    read_all_shadow(reset_set());
+    send({READ_COMMIT_COUNT, 24'h0});
+    want(make_record(EVT_READBACK, READ_COMMIT_COUNT[6:0], 20'd0));
     end_check("READ after power-up reset");
     expect_active(reset_set(), "active set after power-up reset");
   endtask
@@ -779,7 +963,7 @@ module tb_cfg_ctrl #(
       logic [7:0] index_byte;
       logic       known;
       index_byte = 8'(index);
-      if (index_byte[CFG_READ_BIT]) known = is_field(index_byte[6:0]);
+      if (index_byte[SPEC_READ_BIT]) known = read_field_known(index_byte[6:0]);
       else if (index_byte < CFG_THRESHOLD) known = int'(index_byte[3:0]) < N_BANKS;
       else
         known = index_byte == CFG_THRESHOLD || index_byte == CFG_COMMIT ||
@@ -792,10 +976,22 @@ module tb_cfg_ctrl #(
     // Bad index takes precedence over bad value.
     send({CFG_SAFE_O_BASE + 8'(N_BANKS), 24'hFF_FFFF});
     want(error_record(CFG_SAFE_O_BASE + 8'(N_BANKS), CFG_ERR_BAD_INDEX));
-    send({8'hC0, 24'h00_0001});
-    want(error_record(8'hC0, CFG_ERR_BAD_INDEX));
-    send({8'hC1, 24'h0});
-    want(error_record(8'hC1, CFG_ERR_BAD_INDEX));
+    send({SHADOW_READ_BASE + 8'(N_BANKS), 24'h00_0001});
+    want(error_record(SHADOW_READ_BASE + 8'(N_BANKS), CFG_ERR_BAD_INDEX));
+    for (int field = 0; field < 3; field++) begin
+      // Writes to the read-only fields and shadow READs of them.
+      send({8'(FIELD_STATUS) + 8'(field), 24'($urandom)});
+      want(error_record(8'(FIELD_STATUS) + 8'(field), CFG_ERR_BAD_INDEX));
+      send({SHADOW_READ_BASE + 8'(FIELD_STATUS) + 8'(field), 24'h0});
+      want(error_record(SHADOW_READ_BASE + 8'(FIELD_STATUS) + 8'(field), CFG_ERR_BAD_INDEX));
+      send({SHADOW_READ_BASE + 8'(FIELD_STATUS) + 8'(field), 24'h80_0001});
+      want(error_record(SHADOW_READ_BASE + 8'(FIELD_STATUS) + 8'(field), CFG_ERR_BAD_INDEX));
+    end
+    // A shadow READ of a known field with a nonzero value: bad value.
+    send({SHADOW_READ_BASE, 24'h00_0001});
+    want(error_record(SHADOW_READ_BASE, CFG_ERR_BAD_VALUE));
+    send({READ_STALL_COUNT, 24'h10_0000});
+    want(error_record(READ_STALL_COUNT, CFG_ERR_BAD_VALUE));
     send(WORD_DISCARD);
     end_check("bad index on every unknown index");
   endtask
@@ -1226,11 +1422,241 @@ module tb_cfg_ctrl #(
     end_check("held word: taken once after rst_sys");
   endtask
 
+  // ------------------------------------------------------------------ shadow READ
+  // The shadow read back after writes, a rejected word, a poisoned COMMIT,
+  // DISCARD, a locked COMMIT, a COMMIT and rst_sys; shadow READs never
+  // poison, so a COMMIT after them lands.
+  task automatic scenario_shadow_reads();
+    cfg_set_t set_a;
+    cfg_set_t set_b;
+    cfg_set_t set_c;
+    logic [19:0] count;
+    set_a = random_set();
+    set_b = random_set();
+    commit_set(set_a, "shadow: set A");
+    count = m_count;
+    status_mode = STATUS_RANDOM;
+    lock_mode = LOCK_LOW;
+    begin_check();
+    write_set(set_b);
+    read_all_shadow(set_b);
+    read_all(set_a);
+    end_check("shadow READ after writes");
+    // One bank written: only that bank of the shadow differs.
+    set_c = set_a;
+    set_c.oe[0] = ~set_a.oe[0];
+    begin_check();
+    send(WORD_DISCARD);
+    read_all_shadow(set_a);
+    send(bank_word(1'b1, 0, {8'h0, bank_bits(set_c.oe, 0)}));
+    read_all_shadow(set_c);
+    end_check("shadow READ after DISCARD and one bank write");
+    // A rejected word leaves the shadow as it was and poisons it.
+    begin_check();
+    write_set(set_b);
+    send(threshold_word(24'd63));
+    want(error_record(CFG_THRESHOLD, CFG_ERR_THRESHOLD_LOW));
+    send(bank_word(1'b0, 0, 24'h01_0000));
+    want(error_record(bank_index(1'b0, 0), CFG_ERR_BAD_VALUE));
+    read_all_shadow(set_b);
+    end_check("shadow READ after rejected words");
+    // The poisoned COMMIT reloads the shadow from the active set.
+    begin_check();
+    send(WORD_COMMIT);
+    want(error_record(CFG_COMMIT, CFG_ERR_POISONED));
+    read_all_shadow(set_a);
+    end_check("shadow READ after a poisoned COMMIT");
+    expect_active(set_a, "shadow: active kept after a poisoned COMMIT");
+    // Poisoned, then DISCARD.
+    begin_check();
+    write_set(set_b);
+    send({8'h33, 24'h0});
+    want(error_record(8'h33, CFG_ERR_BAD_INDEX));
+    read_all_shadow(set_b);
+    send(WORD_DISCARD);
+    read_all_shadow(set_a);
+    end_check("shadow READ after poison and DISCARD");
+    // A locked COMMIT keeps the shadow for the retry; the retry copies it.
+    begin_check();
+    write_set(set_b);
+    end_check("shadow: writes before a locked COMMIT");
+    lock_mode = LOCK_HIGH;
+    begin_check();
+    send(WORD_COMMIT);
+    want(error_record(CFG_COMMIT, CFG_ERR_LOCKED));
+    read_all_shadow(set_b);
+    read_all(set_a);
+    end_check("shadow READ after a locked COMMIT");
+    lock_mode = LOCK_LOW;
+    begin_check();
+    read_all_shadow(set_b);
+    send(WORD_COMMIT);
+    want(make_record(EVT_COMMIT, 7'd0, count + 20'd1));
+    read_all_shadow(set_b);
+    read_all(set_b);
+    end_check("shadow READs do not poison; COMMIT after them lands");
+    expect_active(set_b, "shadow: retry after unlock");
+    // rst_sys reloads the shadow from the parameters.
+    begin_check();
+    write_set(set_a);
+    end_check("shadow: writes before rst_sys");
+    sys_reset($urandom_range(4, 10));
+    begin_check();
+    read_all_shadow(reset_set());
+    send({READ_COMMIT_COUNT, 24'h0});
+    want(make_record(EVT_READBACK, READ_COMMIT_COUNT[6:0], 20'd0));
+    end_check("shadow READ after rst_sys");
+  endtask
+
+  // ------------------------------------------------------------------ STATUS and counts
+  // STATUS for every guard state, owned level and lock, with and without
+  // poison; the poison bit through READ (kept), DISCARD, a poisoned COMMIT
+  // and rst_sys (cleared); the commit count through locked and poisoned
+  // COMMITs; the stall counter at its reload value, its maximum and others.
+  task automatic scenario_status_reads();
+    logic [19:0] count;
+    logic [19:0] stall_values[5];
+    drain("status");
+    status_mode = STATUS_HOLD;
+    for (int poisoned = 0; poisoned < 2; poisoned++) begin
+      begin_check();
+      if (poisoned != 0) begin
+        send({8'h31, 24'h0});
+        want(error_record(8'h31, CFG_ERR_BAD_INDEX));
+      end else begin
+        send(WORD_DISCARD);
+      end
+      end_check("status: poison set up");
+      for (int lock = 0; lock < 2; lock++) begin
+        lock_mode = (lock != 0) ? LOCK_HIGH : LOCK_LOW;
+        for (int state = 0; state < 4; state++) begin
+          for (int owned = 0; owned < 2; owned++) begin
+            hold_state = 2'(state);
+            hold_owned = owned[0];
+            step_n(2);
+            begin_check();
+            read_status(2'(state), owned[0], lock[0], poisoned[0]);
+            end_check(
+                $sformatf(
+                "STATUS state=%0d owned=%0d lock=%0d poisoned=%0d", state, owned, lock, poisoned));
+          end
+        end
+      end
+    end
+    // Poisoned from the loop above; cfg_lock as the guard makes it.
+    lock_mode  = LOCK_FROM_GUARD;
+    hold_state = GUARD_IDLE;
+    hold_owned = 1'b0;
+    step_n(2);
+    begin_check();
+    read_status(GUARD_IDLE, 1'b0, 1'b0, 1'b1);
+    read_status(GUARD_IDLE, 1'b0, 1'b0, 1'b1);
+    send(WORD_DISCARD);
+    read_status(GUARD_IDLE, 1'b0, 1'b0, 1'b0);
+    send({READ_STATUS, 24'h00_0100});
+    want(error_record(READ_STATUS, CFG_ERR_BAD_VALUE));
+    read_status(GUARD_IDLE, 1'b0, 1'b0, 1'b1);
+    send(WORD_COMMIT);
+    want(error_record(CFG_COMMIT, CFG_ERR_POISONED));
+    read_status(GUARD_IDLE, 1'b0, 1'b0, 1'b0);
+    send({8'h32, 24'h0});
+    want(error_record(8'h32, CFG_ERR_BAD_INDEX));
+    end_check("STATUS poison bit through READ, DISCARD and a poisoned COMMIT");
+    sys_reset($urandom_range(4, 10));
+    begin_check();
+    read_status(GUARD_IDLE, 1'b0, 1'b0, 1'b0);
+    send({READ_COMMIT_COUNT, 24'h0});
+    want(make_record(EVT_READBACK, READ_COMMIT_COUNT[6:0], 20'd0));
+    end_check("STATUS and commit count after rst_sys");
+    // cfg_lock from the guard inputs: ARMED and owned lock; IDLE unlocks.
+    hold_state = GUARD_ARMED;
+    hold_owned = 1'b1;
+    step_n(2);
+    begin_check();
+    read_status(GUARD_ARMED, 1'b1, 1'b1, 1'b0);
+    send(WORD_COMMIT);
+    want(error_record(CFG_COMMIT, CFG_ERR_LOCKED));
+    read_status(GUARD_ARMED, 1'b1, 1'b1, 1'b0);
+    send({READ_COMMIT_COUNT, 24'h0});
+    want(make_record(EVT_READBACK, READ_COMMIT_COUNT[6:0], 20'd0));
+    end_check("STATUS and commit count around a locked COMMIT");
+    hold_state = GUARD_IDLE;
+    hold_owned = 1'b0;
+    step_n(2);
+    count = 20'd0;
+    begin_check();
+    for (int commit = 0; commit < 3; commit++) begin
+      count = count + 20'd1;
+      send(WORD_COMMIT);
+      want(make_record(EVT_COMMIT, 7'd0, count));
+      send({READ_COMMIT_COUNT, 24'h0});
+      want(make_record(EVT_READBACK, READ_COMMIT_COUNT[6:0], count));
+    end
+    send({8'h34, 24'h0});
+    want(error_record(8'h34, CFG_ERR_BAD_INDEX));
+    send(WORD_COMMIT);
+    want(error_record(CFG_COMMIT, CFG_ERR_POISONED));
+    send({READ_COMMIT_COUNT, 24'h0});
+    want(make_record(EVT_READBACK, READ_COMMIT_COUNT[6:0], count));
+    end_check("commit count READ after COMMITs and a poisoned COMMIT");
+    stall_values[0] = STALL_RELOAD;
+    stall_values[1] = STALL_COUNT_MAX;
+    stall_values[2] = 20'd0;
+    stall_values[3] = 20'h5_A5A5;
+    stall_values[4] = 20'($urandom);
+    for (int idx = 0; idx < 5; idx++) begin
+      hold_count = stall_values[idx];
+      step_n(2);
+      begin_check();
+      send({READ_STALL_COUNT, 24'h0});
+      want(make_record(EVT_READBACK, READ_STALL_COUNT[6:0], stall_values[idx]));
+      end_check($sformatf("stall counter READ at %05h", stall_values[idx]));
+    end
+    status_mode = STATUS_RANDOM;
+    lock_mode   = LOCK_LOW;
+  endtask
+
+  // STATUS and the stall counter are sampled in the cycle the READ is
+  // applied (edge h + 1): with the guard inputs showing each cycle's number
+  // and cfg_lock following them, the record carries the number of the cycle
+  // that ends at edge h + 1, the one driven after edge h.
+  task automatic scenario_read_sampling();
+    int taken_before;
+    logic [19:0] expected;
+    guard_in_t guard_in;
+    drain("read sampling");
+    status_mode = STATUS_EDGES;
+    lock_mode   = LOCK_FROM_GUARD;
+    ready_mode  = READY_ALWAYS;
+    src_gap_pct = 0;
+    for (int run = 0; run < 16; run++) begin
+      begin_check();
+      taken_before = words_taken;
+      send({run[0] ? READ_STALL_COUNT : READ_STATUS, 24'h0});
+      wait_taken(taken_before + 1, "read sampling");
+      guard_in.state = 2'(last_take_edge);
+      guard_in.owned = last_take_edge[2];
+      guard_in.count = 20'(last_take_edge);
+      if (run[0]) expected = guard_in.count;
+      else
+        expected = status_value(
+            guard_in, guard_in.owned || (guard_in.state != GUARD_IDLE), m_poison
+        );
+      want(make_record(EVT_READBACK, run[0] ? READ_STALL_COUNT[6:0] : READ_STATUS[6:0], expected));
+      end_check($sformatf(
+                "%s sampled in the cycle the READ is applied", run[0] ? "stall counter" : "STATUS"
+                ));
+      step_n($urandom_range(0, 3));
+    end
+    status_mode = STATUS_RANDOM;
+    lock_mode   = LOCK_LOW;
+  endtask
+
   function automatic logic [31:0] random_word();
     int   pick;
     int   bank;
     logic is_oe;
-    pick  = $urandom_range(0, 99);
+    pick  = $urandom_range(0, 119);
     bank  = $urandom_range(0, N_BANKS - 1);
     is_oe = ($urandom_range(0, 1) != 0);
     if (pick < 30) return bank_word(is_oe, bank, {8'h0, 16'($urandom) & bank_mask(bank)});
@@ -1248,6 +1674,17 @@ module tb_cfg_ctrl #(
     if (pick < 83) return {CFG_COMMIT, 24'($urandom_range(1, 24'hFF_FFFF))};
     if (pick < 86 && N_BANKS < CFG_MAX_BANKS)
       return {bank_index(is_oe, $urandom_range(N_BANKS, CFG_MAX_BANKS - 1)), 24'h0};
+    // The read-only fields, the shadow READ and their bad forms.
+    if (pick < 90) return {READ_STATUS, 24'h0};
+    if (pick < 92) return {READ_COMMIT_COUNT, 24'h0};
+    if (pick < 95) return {READ_STALL_COUNT, 24'h0};
+    if (pick < 99)
+      return read_word(7'h40 + (is_oe ? CFG_SAFE_OE_BASE[6:0] : CFG_SAFE_O_BASE[6:0]) + 7'(bank));
+    if (pick < 101) return read_word(7'h40 + 7'(FIELD_THRESHOLD));
+    if (pick < 102) return {SHADOW_READ_BASE + 8'(FIELD_STATUS) + 8'($urandom_range(0, 2)), 24'h0};
+    if (pick < 103) return {8'(FIELD_STATUS) + 8'($urandom_range(0, 2)), 24'($urandom)};
+    if (pick < 104) return {READ_STATUS + 8'($urandom_range(0, 2)), 24'($urandom_range(1, 255))};
+    if (pick < 106) return {1'b1, 7'($urandom), 24'h0};
     return $urandom;
   endfunction
 
@@ -1258,7 +1695,10 @@ module tb_cfg_ctrl #(
         drain("random: segment");
         ready_mode = $urandom_range(0, 2);
         ready_pct = $urandom_range(10, 90);
-        lock_mode = $urandom_range(0, 2);
+        lock_mode = $urandom_range(0, 3);
+        status_mode = ($urandom_range(0, 3) == 0) ? STATUS_EDGES : STATUS_RANDOM;
+        count_reload_odds = $urandom_range(4, 400);
+        status_change_odds = $urandom_range(1, 20);
         src_gap_pct = $urandom_range(0, 60);
         src_hold_reset = ($urandom_range(0, 2) == 0);
         if (ready_mode == READY_NEVER) ready_mode = READY_RANDOM;
@@ -1272,6 +1712,7 @@ module tb_cfg_ctrl #(
     end
     ready_mode = READY_ALWAYS;
     lock_mode = LOCK_LOW;
+    status_mode = STATUS_RANDOM;
     src_gap_pct = 0;
     src_hold_reset = 1'b0;
     drain("random");
@@ -1294,11 +1735,37 @@ module tb_cfg_ctrl #(
       fail($sformatf(
            "wrap: %0d COMMIT records for %0d COMMITs", records_taken - taken_before, WRAP_COMMITS));
     if (m_count != 20'(WRAP_COMMITS)) fail("TB: model count after the wrap run");
+    begin_check();
+    send({READ_COMMIT_COUNT, 24'h0});
+    want(make_record(EVT_READBACK, READ_COMMIT_COUNT[6:0], 20'(WRAP_COMMITS)));
+    end_check("commit count READ after the wrap");
+  endtask
+
+  // Codes typed from the specification, against the shared constants file.
+  task automatic spec_constants_check();
+    if (CFG_READ_BIT != SPEC_READ_BIT || CFG_SHADOW_BIT != SPEC_SHADOW_BIT ||
+        CFG_THRESHOLD[5:0] != FIELD_THRESHOLD || CFG_STATUS[5:0] != FIELD_STATUS ||
+        CFG_COMMIT_COUNT[5:0] != FIELD_COMMIT_COUNT || CFG_STALL_COUNT[5:0] != FIELD_STALL_COUNT)
+      fail("config field codes in vox_scan_defs.vh differ from the specification");
+    if (GUARD_INIT != 2'd0 || GUARD_IDLE != 2'd1 || GUARD_ARMED != 2'd2 || GUARD_TRIPPED != 2'd3)
+      fail("guard state codes in vox_scan_defs.vh differ from the STATUS table");
+    if (STATUS_CFG_LOCK_BIT != SPEC_STATUS_LOCK_BIT ||
+        STATUS_POISONED_BIT != SPEC_STATUS_POISON_BIT ||
+        STATUS_OWNED_BIT != SPEC_STATUS_OWNED_BIT || STATUS_GUARD_STATE_LSB != 0 ||
+        STATUS_GUARD_STATE_MSB != 1)
+      fail("STATUS bits in vox_scan_defs.vh differ from the specification");
   endtask
 
   // ------------------------------------------------------------------ main
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 0;
+    spec_constants_check();
+    for (int idx = 0; idx < 4; idx++) cov_status_state[idx] = 0;
+    for (int idx = 0; idx < 2; idx++) begin
+      cov_status_lock[idx]   = 0;
+      cov_status_poison[idx] = 0;
+      cov_status_owned[idx]  = 0;
+    end
     // Power-up: rst_sys from time 0 for a random 4 to 10 cycles.
     rst_request = $urandom_range(3, 9);
     step_n(14);
@@ -1316,6 +1783,9 @@ module tb_cfg_ctrl #(
     scenario_throughput();
     scenario_resets();
     scenario_void_word();
+    scenario_shadow_reads();
+    scenario_status_reads();
+    scenario_read_sampling();
     scenario_random();
     scenario_wrap();
     scenario_random();
@@ -1342,6 +1812,12 @@ module tb_cfg_ctrl #(
     $display("NOTE void handshakes=%0d (record words %0d, others %0d); held through rst_sys=%0d",
              cov_void_handshakes, cov_void_record_words, cov_void_plain_words,
              cov_held_taken_after_reset);
+    $display("NOTE STATUS READs by guard state %0d %0d %0d %0d", cov_status_state[0],
+             cov_status_state[1], cov_status_state[2], cov_status_state[3]);
+    $display("NOTE stall counter READs at 3=%0d max=%0d other=%0d", cov_stall_reload,
+             cov_stall_max, cov_stall_other);
+    $display("NOTE shadow READs differing from the active set=%0d, while poisoned=%0d",
+             cov_shadow_differs, cov_shadow_poisoned);
 
     if (lat_count == 0) fail("no commit latency measured");
     if (lat_max > COMMIT_LATENCY_TARGET)
@@ -1356,9 +1832,25 @@ module tb_cfg_ctrl #(
     if (cov_code[code] == 0) fail($sformatf("error code %0d not covered", code));
     for (int index = 0; index < 256; index++)
     if (cov_index[index] == 0) fail($sformatf("index %02h never taken", index));
-    for (int field = 0; field < N_FIELDS_MAX; field++)
-    if (is_field(7'(field)) && cov_read_field[field] == 0)
-      fail($sformatf("READ of field %02h not covered", field));
+    for (int tag = 0; tag < N_FIELDS_MAX; tag++)
+    if (read_field_known(7'(tag)) && cov_read_field[tag] == 0)
+      fail($sformatf("READ with tag %02h not covered", tag));
+    for (int state = 0; state < 4; state++)
+    if (cov_status_state[state] == 0)
+      fail($sformatf("STATUS READ with guard state %0d not covered", state));
+    for (int level = 0; level < 2; level++) begin
+      if (cov_status_lock[level] == 0)
+        fail($sformatf("STATUS READ with cfg_lock %0d not covered", level));
+      if (cov_status_poison[level] == 0)
+        fail($sformatf("STATUS READ with poison %0d not covered", level));
+      if (cov_status_owned[level] == 0)
+        fail($sformatf("STATUS READ with owned %0d not covered", level));
+    end
+    if (cov_commit_count_nonzero == 0) fail("commit count READ of a nonzero count not covered");
+    if (cov_stall_reload == 0 || cov_stall_max == 0 || cov_stall_other == 0)
+      fail("stall counter READ at 3, at the maximum and at other values not all covered");
+    if (cov_shadow_differs == 0) fail("shadow READ of a field that differs from the active set");
+    if (cov_shadow_poisoned == 0) fail("shadow READ while poisoned not covered");
     if (cov_thr63 == 0) fail("threshold 63 not covered");
     if (cov_thr0 == 0) fail("threshold 0 not covered");
     if (cov_thr64_committed == 0) fail("threshold 64 commit not covered");

@@ -1,14 +1,33 @@
-// Unit test of vox_scan_evt_fifo against the specification's Event FIFO,
+// Unit test of vox_scan_evt_fifo (default) or of vox_async_fifo alone at
+// another WIDTH and ADDR_WIDTH, against the specification's Event FIFO,
 // Clock-domain crossings and Resets sections: tck and clk_sys run as
 // independent clocks (tck from 10 times faster than clk_sys to 1000 times
 // slower, random phase, jitter and pauses), a scoreboard checks order, loss
-// and invention, and full/empty timing is bounded by the pointer synchronizers.
+// and invention, full/empty timing is bounded by the pointer synchronizers,
+// and each record read from vox_scan_evt_fifo is the one built from its word.
 
 // Random delays are computed at run time and are never zero.
 /* verilator lint_off ZERODLY */
-module tb_evt_fifo;
+module tb_evt_fifo #(
+    // 1: vox_scan_evt_fifo (22-bit word in, 32-bit record out, 4 entries);
+    // 0: vox_async_fifo with the WIDTH and ADDR_WIDTH below.
+    parameter bit SCAN_FIFO = 1'b1,
+    parameter int WIDTH = 22,
+    parameter int ADDR_WIDTH = 2
+);
 
-  localparam int FIFO_DEPTH = 4;  // Event FIFO: 4 entries
+  localparam int FIFO_DEPTH = 1 << ADDR_WIDTH;  // the event FIFO: 4 entries
+  localparam int RD_WIDTH = SCAN_FIFO ? 32 : WIDTH;
+  // Event FIFO word and record, typed from the specification: word [21] kind
+  // (0 UPDATE_IR, 1 TAP_RESET), [20] lost, [19:0] value; record [31:28] type
+  // (1 UPDATE_IR, 2 TAP_RESET), [27] lost, [26:20] tag (0), [19:0] value.
+  localparam int WORD_KIND_BIT = 21;
+  localparam int WORD_LOST_BIT = 20;
+  localparam logic [3:0] TYPE_UPDATE_IR = 4'd1;
+  localparam logic [3:0] TYPE_TAP_RESET = 4'd2;
+  // Directed word shapes for vox_scan_evt_fifo: per kind and lost, value 0,
+  // all ones, two alternating patterns, a walking one and random values.
+  localparam int SHAPE_RANDOM_VALUES = 4;
   localparam int CLK_HALF = 1250;  // 400 MHz clk_sys; all clk_sys edges at even times
   localparam int CLK_JITTER = 40;  // +-2*CLK_JITTER time units per half period
   localparam int CLK_HALF_MAX = CLK_HALF + 2 * CLK_JITTER;
@@ -41,34 +60,54 @@ module tb_evt_fifo;
   // random_* values from the clock processes.
   bit directed_mode = 1;
   logic directed_want = 1'b0;
-  logic [31:0] directed_data = 32'h0;
+  logic [WIDTH-1:0] directed_data = '0;
   logic directed_ready = 1'b0;
   logic random_want = 1'b0;
-  logic [31:0] random_data = 32'h0;
+  logic [WIDTH-1:0] random_data = '0;
   logic random_ready = 1'b0;
   wire want_write = directed_mode ? directed_want : random_want;
-  wire [31:0] wr_data = directed_mode ? directed_data : random_data;
+  wire [WIDTH-1:0] wr_data = directed_mode ? directed_data : random_data;
   wire m_rd_ready = directed_mode ? directed_ready : random_ready;
 
   wire wr_rst;
   wire wr_full;
   wire m_rd_valid;
-  wire [31:0] m_rd_data;
+  wire [RD_WIDTH-1:0] m_rd_data;
   // evt_src's promise: no write while full or while the write side is in reset.
   wire s_wr_valid = (want_write && !wr_full && !wr_rst) || force_write;
 
-  vox_scan_evt_fifo u_dut (
-      .tck       (tck),
-      .clk_sys   (clk_sys),
-      .rst_sys   (rst_sys),
-      .wr_rst    (wr_rst),
-      .s_wr_valid(s_wr_valid),
-      .s_wr_data (wr_data),
-      .wr_full   (wr_full),
-      .m_rd_valid(m_rd_valid),
-      .m_rd_ready(m_rd_ready),
-      .m_rd_data (m_rd_data)
-  );
+  generate
+    if (SCAN_FIFO) begin : g_scan_fifo
+      vox_scan_evt_fifo u_dut (
+          .tck       (tck),
+          .clk_sys   (clk_sys),
+          .rst_sys   (rst_sys),
+          .wr_rst    (wr_rst),
+          .s_wr_valid(s_wr_valid),
+          .s_wr_data (wr_data),
+          .wr_full   (wr_full),
+          .m_rd_valid(m_rd_valid),
+          .m_rd_ready(m_rd_ready),
+          .m_rd_data (m_rd_data)
+      );
+    end else begin : g_async_fifo
+      vox_async_fifo #(
+          .WIDTH     (WIDTH),
+          .ADDR_WIDTH(ADDR_WIDTH)
+      ) u_dut (
+          .wr_clk    (tck),
+          .rd_clk    (clk_sys),
+          .rd_rst    (rst_sys),
+          .wr_rst    (wr_rst),
+          .s_wr_valid(s_wr_valid),
+          .s_wr_data (wr_data),
+          .wr_full   (wr_full),
+          .m_rd_valid(m_rd_valid),
+          .m_rd_ready(m_rd_ready),
+          .m_rd_data (m_rd_data)
+      );
+    end
+  endgenerate
 
   int errors = 0;
   int seed = 0;
@@ -115,7 +154,47 @@ module tb_evt_fifo;
   end
 
   // ------------------------------------------------------------ scoreboard
-  logic [31:0] expected_q[$];
+  // The record vox_scan_evt_fifo must build from a word, from the
+  // specification's Events table; vox_async_fifo returns the word itself.
+  // The word is widened first, so that the field selects stay in range for
+  // a narrow vox_async_fifo, where the function is never used on a record.
+  function automatic logic [RD_WIDTH-1:0] expected_read(input logic [WIDTH-1:0] word);
+    logic [21:0] tck_word;
+    logic [31:0] record;
+    if (!SCAN_FIFO) return RD_WIDTH'(word);
+    tck_word = 22'(word);
+    record = {
+      tck_word[WORD_KIND_BIT] ? TYPE_TAP_RESET : TYPE_UPDATE_IR,
+      tck_word[WORD_LOST_BIT],
+      7'd0,
+      tck_word[19:0]
+    };
+    return RD_WIDTH'(record);
+  endfunction
+
+  // Word shape index: 2 * kind + lost.
+  function automatic int word_shape(input logic [WIDTH-1:0] word);
+    logic [21:0] tck_word;
+    tck_word = 22'(word);
+    return 2 * int'(tck_word[WORD_KIND_BIT]) + int'(tck_word[WORD_LOST_BIT]);
+  endfunction
+
+  // Whatever was written, only the two TCK-side types with tag 0 come out.
+  int n_bad_type = 0;
+  // Records read per word shape: index 2 * kind + lost.
+  int n_shape[4];
+
+  task automatic check_record_type(input logic [RD_WIDTH-1:0] record);
+    logic [31:0] rec32;
+    rec32 = 32'(record);
+    if ((rec32[31:28] != TYPE_UPDATE_IR && rec32[31:28] != TYPE_TAP_RESET) ||
+        rec32[26:20] != 7'd0) begin
+      n_bad_type++;
+      fail($sformatf("record %08h is not an UPDATE_IR or TAP_RESET record with tag 0", rec32));
+    end
+  endtask
+
+  logic [WIDTH-1:0] expected_q[$];
   int writes = 0;  // accepted writes since the last reset
   int reads = 0;  // completed reads since the last reset
   int reads_at_tck[SYNC_EDGES+1];
@@ -132,8 +211,10 @@ module tb_evt_fifo;
   int n_class_reads[3];
   int n_class_resets[3];
   bit started = 0;
+  bit powerup_reset = 1;
+  int n_powerup_wr_rst_late = 0;
   bit prev_stall = 0;
-  logic [31:0] prev_data = 32'h0;
+  logic [RD_WIDTH-1:0] prev_data = '0;
   bit prev_clk_rst = 0;
   bit wr_rst_expect_release = 0;
   int tck_edges_since_release = 0;
@@ -198,7 +279,16 @@ module tb_evt_fifo;
     for (int idx = SYNC_EDGES; idx > 0; idx--) writes_at_clk[idx] = writes_at_clk[idx-1];
     writes_at_clk[0] = writes;
     if (rst_sys) begin
-      if (prev_clk_rst && !wr_rst) fail("wr_rst not asserted one clk_sys cycle into rst_sys");
+      // From random initial state the registered rst_sys can power up at 1;
+      // a two-state simulator then sees no rising edge on it, and the
+      // write-side reset synchronizer sets only at the first write-clock
+      // edge (in hardware its asynchronous set is level-sensitive). The
+      // power-up reset is therefore checked from its first tck rising edge
+      // on; every later reset from its first clk_sys edge.
+      if (prev_clk_rst && !wr_rst) begin
+        if (powerup_reset && tck_edges == 0) n_powerup_wr_rst_late++;
+        else fail("wr_rst not asserted one clk_sys cycle into rst_sys");
+      end
       if (!prev_clk_rst && started) begin
         n_resets++;
         n_class_resets[segment_class]++;
@@ -215,6 +305,7 @@ module tb_evt_fifo;
       started = 1;
     end else if (started) begin
       if (prev_clk_rst) begin
+        powerup_reset = 0;
         if (!wr_rst) fail("wr_rst not asserted at the end of rst_sys");
         wr_rst_expect_release   = 1;
         tck_edges_since_release = 0;
@@ -222,20 +313,25 @@ module tb_evt_fifo;
       if (prev_stall) begin
         if (!m_rd_valid) fail("m_rd_valid dropped before m_rd_ready");
         else if (m_rd_data !== prev_data)
-          fail($sformatf("m_rd_data changed while stalled: %08h -> %08h", prev_data, m_rd_data));
+          fail($sformatf("m_rd_data changed while stalled: %h -> %h", prev_data, m_rd_data));
       end
       if (m_rd_valid) begin
         if (expected_q.size() == 0) begin
-          fail($sformatf("m_rd_valid with nothing written (data %08h)", m_rd_data));
+          fail($sformatf("m_rd_valid with nothing written (data %h)", m_rd_data));
         end else begin
-          if (m_rd_data !== expected_q[0])
+          if (m_rd_data !== expected_read(expected_q[0]))
             fail($sformatf(
-                 "read data %08h expected %08h (entry %0d since reset)",
+                 "read data %h expected %h, built from word %h (entry %0d since reset)",
                  m_rd_data,
+                 expected_read(
+                     expected_q[0]
+                 ),
                  expected_q[0],
                  reads
                  ));
+          if (SCAN_FIFO) check_record_type(m_rd_data);
           if (m_rd_ready) begin
+            if (SCAN_FIFO) n_shape[word_shape(expected_q[0])]++;
             void'(expected_q.pop_front());
             reads++;
             n_reads_total++;
@@ -261,7 +357,7 @@ module tb_evt_fifo;
 
   always @(posedge tck) begin
     random_want <= ($urandom_range(99) < write_pct);
-    random_data <= $urandom;
+    random_data <= WIDTH'($urandom);
   end
 
   always @(posedge clk_sys) begin
@@ -284,7 +380,7 @@ module tb_evt_fifo;
   endtask
 
   // One directed write on the next tck rising edge.
-  task automatic directed_write(input logic [31:0] data);
+  task automatic directed_write(input logic [WIDTH-1:0] data);
     @(negedge tck);
     directed_want = 1'b1;
     directed_data = data;
@@ -308,25 +404,25 @@ module tb_evt_fifo;
     // Fill with reads stopped: not full at 1 to 3 entries, full at 4.
     directed_ready = 1'b0;
     for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
-      directed_write(32'hA5A5_0000 + 32'(entry));
+      directed_write(WIDTH'(32'hA5A5_0000 + 32'(entry)));
       if (entry < FIFO_DEPTH - 1) begin
         tck_cycles(SYNC_EDGES + 1);
         if (wr_full) fail($sformatf("wr_full after %0d unread writes", entry + 1));
       end else if (!wr_full) begin
-        fail("wr_full = 0 after 4 unread writes");
+        fail($sformatf("wr_full = 0 after %0d unread writes", FIFO_DEPTH));
       end
     end
     // A write while full is ignored. The write breaks the producer rule
-    // that the bound checker asserts, so assertions are off for exactly this
-    // one tck cycle (Verilator applies $assertoff to every assertion, not
-    // only the one named).
+    // that the bound checker asserts (a_no_write_when_full), so assertions
+    // are off for exactly this one tck cycle; $assertoff without arguments
+    // turns off every assertion, the bound checkers' included.
     @(negedge tck);
-    $assertoff(0, tb_evt_fifo.u_dut.u_evt_fifo_chk.a_no_write_when_full);
+    $assertoff;
     force_write   = 1'b1;
-    directed_data = 32'hDEAD_BEEF;
+    directed_data = WIDTH'(32'hDEAD_BEEF);
     @(negedge tck);
     force_write = 1'b0;
-    $asserton(0, tb_evt_fifo.u_dut.u_evt_fifo_chk.a_no_write_when_full);
+    $asserton;
     tck_cycles(20);
     if (!wr_full) fail("wr_full dropped without a read");
     if (!m_rd_valid) fail("m_rd_valid = 0 with a full FIFO");
@@ -346,7 +442,8 @@ module tb_evt_fifo;
 
     // Reset while full: contents are discarded, both sides restart empty.
     directed_ready = 1'b0;
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) directed_write(32'h5A5A_0000 + 32'(entry));
+    for (int entry = 0; entry < FIFO_DEPTH; entry++)
+      directed_write(WIDTH'(32'h5A5A_0000 + 32'(entry)));
     clk_cycles(10);
     pulse_rst_sys(4);
     @(negedge wr_rst);
@@ -354,14 +451,14 @@ module tb_evt_fifo;
     if (wr_full) fail("wr_full after reset");
     directed_ready = 1'b1;
     clk_cycles(20);
-    directed_write(32'h0BAD_F00D);
-    directed_write(32'hFFFF_FFFF);
-    directed_write(32'h0000_0000);
+    directed_write(WIDTH'(32'h0BAD_F00D));
+    directed_write('1);
+    directed_write('0);
     wait_drained();
 
     // Reset while tck is stopped: the write side asserts at once and
     // releases when tck resumes.
-    directed_write(32'h1234_5678);
+    directed_write(WIDTH'(32'h1234_5678));
     @(negedge tck);
     tck_pause = 200 * 2 * CLK_HALF;
     clk_cycles(5);
@@ -370,9 +467,46 @@ module tb_evt_fifo;
     if (!wr_rst) fail("wr_rst released with tck stopped");
     wait (tck_pause == 0);
     tck_cycles(WR_RST_RELEASE_EDGES + 1);
-    directed_write(32'h8765_4321);
+    directed_write(WIDTH'(32'h8765_4321));
     wait_drained();
   endtask
+
+  // Word shapes, read back with the sink always ready: for vox_scan_evt_fifo
+  // every kind and lost with value 0, all ones, 0x55555, 0xAAAAA, a walking
+  // one and random values; for vox_async_fifo all zeros, all ones, a walking
+  // one and a walking zero across WIDTH.
+  task automatic directed_shapes();
+    logic [19:0] values[$];
+    directed_ready = 1'b1;
+    if (SCAN_FIFO) begin
+      values.push_back(20'h0_0000);
+      values.push_back(20'hF_FFFF);
+      values.push_back(20'h5_5555);
+      values.push_back(20'hA_AAAA);
+      for (int bit_index = 0; bit_index < 20; bit_index++) values.push_back(20'd1 << bit_index);
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int lost = 0; lost < 2; lost++) begin
+          for (int idx = 0; idx < values.size(); idx++)
+          directed_write(WIDTH'({kind[0], lost[0], values[idx]}));
+          for (int idx = 0; idx < SHAPE_RANDOM_VALUES; idx++)
+          directed_write(WIDTH'({kind[0], lost[0], 20'($urandom)}));
+        end
+      end
+    end else begin
+      directed_write('0);
+      directed_write('1);
+      for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+        directed_write(WIDTH'(1) << bit_index);
+        directed_write(~(WIDTH'(1) << bit_index));
+      end
+    end
+    wait_drained();
+  endtask
+
+  function automatic string dut_name();
+    if (SCAN_FIFO) return "vox_scan_evt_fifo";
+    return $sformatf("vox_async_fifo WIDTH=%0d ADDR_WIDTH=%0d", WIDTH, ADDR_WIDTH);
+  endfunction
 
   function automatic string class_name(input int segment_kind);
     case (segment_kind)
@@ -445,11 +579,14 @@ module tb_evt_fifo;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 0;
-    $display("tb_evt_fifo seed=%0d", seed);
+    $display("tb_evt_fifo %s seed=%0d", dut_name(), seed);
+    if (SCAN_FIFO && (WIDTH != 22 || ADDR_WIDTH != 2))
+      $fatal(1, "FAIL testbench: vox_scan_evt_fifo has WIDTH 22 and ADDR_WIDTH 2");
     for (int idx = 0; idx <= SYNC_EDGES; idx++) begin
       reads_at_tck[idx]  = 0;
       writes_at_clk[idx] = 0;
     end
+    for (int shape = 0; shape < 4; shape++) n_shape[shape] = 0;
     for (int kind = 0; kind < 3; kind++) begin
       n_class_segments[kind] = 0;
       n_class_full[kind] = 0;
@@ -462,6 +599,7 @@ module tb_evt_fifo;
     @(negedge wr_rst);
     tck_cycles(2);
     directed_cases();
+    directed_shapes();
     directed_mode = 0;
     for (int index = 0; index < NUM_SEGMENTS; index++) random_segment(index);
     segment_class = SEGMENT_SUPPORTED;
@@ -476,6 +614,8 @@ module tb_evt_fifo;
 
     $display("COVER writes=%0d reads=%0d full_edges=%0d writes_while_full=%0d resets=%0d",
              n_writes_total, n_reads_total, n_full_seen, n_full_attempts, n_resets);
+    $display("NOTE power-up: clk_sys edges before the first tck edge with wr_rst not yet set=%0d",
+             n_powerup_wr_rst_late);
     for (int kind = 0; kind < 3; kind++) begin
       $display("COVER %s: segments=%0d full_edges=%0d reads=%0d resets=%0d", class_name(kind),
                n_class_segments[kind], n_class_full[kind], n_class_reads[kind],
@@ -487,11 +627,24 @@ module tb_evt_fifo;
     if (n_writes_total < 2000 || n_full_seen < 100 || n_full_attempts != 1 || n_resets < 5 ||
         n_resets_nonempty < 1)
       fail("stimulus did not reach every situation often enough");
+    if (SCAN_FIFO) begin
+      $display(
+          "COVER records read: UPDATE_IR=%0d UPDATE_IR lost=%0d TAP_RESET=%0d TAP_RESET lost=%0d",
+          n_shape[0], n_shape[1], n_shape[2], n_shape[3]);
+      $display("NOTE records of another type or with a nonzero tag=%0d", n_bad_type);
+      for (int shape = 0; shape < 4; shape++)
+      if (n_shape[shape] < 100)
+        fail(
+            $sformatf(
+            "word shape kind=%0d lost=%0d read only %0d times", shape / 2, shape % 2, n_shape[shape]
+            ));
+    end
     if (errors == 0) begin
-      $display("PASS tb_evt_fifo seed=%0d clk_sys=%0d tck=%0d", seed, clk_edges, tck_edges);
+      $display("PASS tb_evt_fifo %s seed=%0d clk_sys=%0d tck=%0d", dut_name(), seed, clk_edges,
+               tck_edges);
       $finish;
     end else begin
-      $fatal(1, "FAIL tb_evt_fifo seed=%0d: %0d errors", seed, errors);
+      $fatal(1, "FAIL tb_evt_fifo %s seed=%0d: %0d errors", dut_name(), seed, errors);
     end
   end
 

@@ -1,8 +1,8 @@
 // Unit test of vox_scan_evt_src against a reference written from the
 // specification's Events section and Resets table: a TAP model drives
 // tap_state, tap_tlr, tap_tlr_next and ir_value, and every tck rising edge is
-// checked for the expected FIFO write (strobe and record). Three instances
-// (IR_LEN 3, 5 and 20) share the stimulus.
+// checked for the expected FIFO write (strobe and the 22-bit word: kind, lost,
+// value). Three instances (IR_LEN 3, 5 and 20) share the stimulus.
 
 // Random delays are computed at run time and are never zero.
 /* verilator lint_off ZERODLY */
@@ -24,6 +24,11 @@ module tb_evt_src;
   localparam int MAX_HELD_EDGES = 4;
   // IR latch contents after trst_n or Test-Logic-Reset: the default IDCODE_OP.
   localparam logic [19:0] IR_RESET_VALUE = 20'h00001;
+  // Event FIFO word, typed from the specification's Event FIFO section:
+  // [21] kind (0 UPDATE_IR, 1 TAP_RESET), [20] lost, [19:0] value.
+  localparam int WORD_WIDTH = 22;
+  localparam logic KIND_UPDATE_IR = 1'b0;
+  localparam logic KIND_TAP_RESET = 1'b1;
 
   // ------------------------------------------------------------------ DUTs
   logic tck = 1'b0;
@@ -39,11 +44,11 @@ module tb_evt_src;
   logic [19:0] ir_shift_value = 20'h0;
 
   wire m_wr_valid_short;
-  wire [31:0] m_wr_data_short;
+  wire [WORD_WIDTH-1:0] m_wr_data_short;
   wire m_wr_valid_default;
-  wire [31:0] m_wr_data_default;
+  wire [WORD_WIDTH-1:0] m_wr_data_default;
   wire m_wr_valid_long;
-  wire [31:0] m_wr_data_long;
+  wire [WORD_WIDTH-1:0] m_wr_data_long;
 
   vox_scan_evt_src #(
       .IR_LEN(IR_LEN_SHORT)
@@ -226,9 +231,9 @@ module tb_evt_src;
     endcase
   endfunction
 
-  function automatic logic [31:0] make_record(input logic [3:0] rec_type, input logic lost,
-                                              input logic [19:0] value);
-    return {rec_type, lost, 7'd0, value};
+  function automatic logic [WORD_WIDTH-1:0] make_word(input logic kind, input logic lost,
+                                                      input logic [19:0] value);
+    return {kind, lost, value};
   endfunction
 
   function automatic string dut_name(input int dut);
@@ -241,19 +246,19 @@ module tb_evt_src;
 
   always @(posedge tck) begin : reference_check
     logic act_valid[NUM_DUTS];
-    logic [31:0] act_data[NUM_DUTS];
+    logic [WORD_WIDTH-1:0] act_data[NUM_DUTS];
     logic tlr_entry;
     logic tms_entry_now;
     logic in_limit;
     logic owed_record;
     logic update_ir_exit;
     logic event_now;
-    logic [3:0] exp_type;
+    logic exp_kind;
     logic [19:0] exp_value;
     logic exp_write;
     logic exp_lost;
     logic lost_next;
-    logic [31:0] exp_data;
+    logic [WORD_WIDTH-1:0] exp_data;
 
     act_valid[0] = m_wr_valid_short;
     act_valid[1] = m_wr_valid_default;
@@ -307,15 +312,15 @@ module tb_evt_src;
     if (!ref_prev_known && !wr_rst) $fatal(1, "FAIL testbench: first tck edge needs wr_rst = 1");
 
     event_now = 1'b0;
-    exp_type  = 4'h0;
+    exp_kind  = KIND_UPDATE_IR;
     exp_value = 20'h0;
     if (tlr_entry) begin
       event_now = 1'b1;
-      exp_type  = EVT_TAP_RESET;
+      exp_kind  = KIND_TAP_RESET;
       exp_value = ref_trst_flag ? RESET_CAUSE_TRST : RESET_CAUSE_TMS;
     end else if (update_ir_exit) begin
       event_now = 1'b1;
-      exp_type  = EVT_UPDATE_IR;
+      exp_kind  = KIND_UPDATE_IR;
       exp_value = ir_latch;
     end
 
@@ -332,7 +337,7 @@ module tb_evt_src;
         exp_write = 1'b1;
         lost_next = 1'b0;
         if (exp_lost) n_lost_written++;
-        if (exp_type == EVT_UPDATE_IR) begin
+        if (exp_kind == KIND_UPDATE_IR) begin
           n_update_ir_written++;
           if (exp_value[19:IR_LEN_DEFAULT] != 0) n_long_ir_values++;
         end else begin
@@ -345,7 +350,7 @@ module tb_evt_src;
     end
 
     for (int dut = 0; dut < NUM_DUTS; dut++) begin
-      exp_data = make_record(exp_type, exp_lost, exp_value & ir_mask(dut));
+      exp_data = make_word(exp_kind, exp_lost, exp_value & ir_mask(dut));
       if (act_valid[dut] !== exp_write) begin
         fail($sformatf(
              "%s m_wr_valid=%b exp %b (state=%h tlr=%b prev=%b after=%b flag=%b trst_n=%b full=%b rst=%b)",
@@ -365,7 +370,7 @@ module tb_evt_src;
              ));
       end else if (exp_write && act_data[dut] !== exp_data) begin
         fail($sformatf(
-             "%s m_wr_data: expected %08h got %08h (state=%h trst_flag=%b)",
+             "%s m_wr_data: expected %06h got %06h (state=%h trst_flag=%b)",
              dut_name(
                  dut
              ),
@@ -500,12 +505,12 @@ module tb_evt_src;
     if (TAP_RESET != 4'hF || TAP_RUN_IDLE != 4'hC || TAP_UPDATE_IR != 4'hD ||
         TAP_SELECT_IR != 4'h4 || TAP_SHIFT_IR != 4'hA || TAP_EXIT1_IR != 4'h9)
       fail("TAP state codes in vox_scan_defs.vh differ from the specification");
-    if (EVT_UPDATE_IR != 4'd1 || EVT_TAP_RESET != 4'd2 || RESET_CAUSE_TMS != 20'd1 ||
-        RESET_CAUSE_TRST != 20'd2)
-      fail("event type or cause codes in vox_scan_defs.vh differ from the specification");
-    if (EVT_TYPE_MSB != 31 || EVT_TYPE_LSB != 28 || EVT_LOST_BIT != 27 || EVT_TAG_MSB != 26 ||
-        EVT_TAG_LSB != 20 || EVT_VALUE_MSB != 19 || EVT_VALUE_LSB != 0)
-      fail("event record layout in vox_scan_defs.vh differs from the specification");
+    if (RESET_CAUSE_TMS != 20'd1 || RESET_CAUSE_TRST != 20'd2)
+      fail("TAP_RESET cause codes in vox_scan_defs.vh differ from the specification");
+    if (EVT_TCK_WORD_WIDTH != WORD_WIDTH || EVT_TCK_KIND_BIT != 21 || EVT_TCK_LOST_BIT != 20 ||
+        EVT_VALUE_MSB != 19 || EVT_VALUE_LSB != 0 || EVT_TCK_KIND_UPDATE_IR != KIND_UPDATE_IR ||
+        EVT_TCK_KIND_TAP_RESET != KIND_TAP_RESET)
+      fail("event FIFO word layout in vox_scan_defs.vh differs from the specification");
   endtask
 
   // trst_n while TCK stands still, low or high after a rising edge: no tck

@@ -1,8 +1,10 @@
 // Unit test of vox_scan_stall_guard against a cycle model written from the
 // specification's Stall guard section: trip and no-trip bounds over synchronizer
 // phases, fast TCK, release only through Test-Logic-Reset, system reset in every
-// state, ownership loss around the expiry cycle, cfg_lock, and the record slots
-// including a record born in the cycle its slot is handed over.
+// state, ownership loss around the expiry cycle, cfg_lock, the status outputs
+// (guard state, owned level, stall counter with its reload and saturation),
+// and the record slots including a record born in the cycle its slot is
+// handed over.
 
 module tb_stall_guard;
   `include "vox_scan_defs.vh"
@@ -73,6 +75,9 @@ module tb_stall_guard;
   wire guard_override;
   wire guard_tripped;
   wire cfg_lock;
+  wire [1:0] guard_state;
+  wire guard_owned;
+  wire [19:0] stall_count;
   wire m_rec_valid;
   wire [31:0] m_rec_data;
 
@@ -86,6 +91,9 @@ module tb_stall_guard;
       .guard_override (guard_override),
       .guard_tripped  (guard_tripped),
       .cfg_lock       (cfg_lock),
+      .guard_state    (guard_state),
+      .guard_owned    (guard_owned),
+      .stall_count    (stall_count),
       .m_rec_valid    (m_rec_valid),
       .m_rec_ready    (m_rec_ready),
       .m_rec_data     (m_rec_data)
@@ -158,6 +166,11 @@ module tb_stall_guard;
   int cov_handover_trip = 0;
   int cov_handover_release = 0;
   int unpredictable = 0;
+  // The stall counter: counting cycles in each guard state, reloads to 3 by
+  // an activity pulse, and cycles held at the saturation value.
+  int cov_count_runs_in_state[4];
+  int cov_count_reload = 0;
+  int cov_count_saturated = 0;
 
   typedef struct packed {
     logic [1:0]  state;
@@ -281,7 +294,11 @@ module tb_stall_guard;
       if (!decision.push_trip) cov_release++;
     end
 
-    // Stall counter and expired flag.
+    // Stall counter and expired flag. rst_sys loads the counter with the
+    // reload value; a pulse reloads it; otherwise it counts up and saturates,
+    // in every guard state. The known flags keep the expiry checks to cycles
+    // where a pulse has been seen since rst_sys, as before the counter was
+    // visible; the counter output itself is compared in every cycle.
     if (rst) begin
       m_count_known = 1'b0;
       m_expired_known = 1'b0;
@@ -291,7 +308,12 @@ module tb_stall_guard;
       m_expired_known = reliable_pulse || m_count_known;
       m_count_known = reliable_pulse || m_count_known;
     end
-    if (pulse) m_count = STALL_RELOAD_VALUE;
+    if (!rst && m_valid) begin
+      if (pulse) cov_count_reload++;
+      else if (m_count != COUNT_MAX) cov_count_runs_in_state[m_state]++;
+      else cov_count_saturated++;
+    end
+    if (rst || pulse) m_count = STALL_RELOAD_VALUE;
     else if (m_count != COUNT_MAX) m_count = m_count + 1;
 
     // Record slots.
@@ -402,6 +424,26 @@ module tb_stall_guard;
                  m_state
              ),
              model_owned()
+             ));
+      if (guard_state !== m_state)
+        fail($sformatf(
+             "guard_state=%0d expected %0d (%s)", guard_state, m_state, state_name(m_state)));
+      if (guard_owned !== model_owned())
+        fail($sformatf(
+             "guard_owned=%b expected %b (synchronized extest %b, tlr %b)",
+             guard_owned,
+             model_owned(),
+             m_ext_s2,
+             m_tlr_s2
+             ));
+      if (stall_count !== 20'(m_count))
+        fail($sformatf(
+             "stall_count=%0d expected %0d (model state %s)",
+             stall_count,
+             m_count,
+             state_name(
+                 m_state
+             )
              ));
       if (m_rec_valid !== model_rec_valid())
         fail($sformatf("m_rec_valid=%b expected %b", m_rec_valid, model_rec_valid()));
@@ -1543,6 +1585,37 @@ module tb_stall_guard;
     expect_no_record("fast TCK");
   endtask
 
+  // ------------------------------------------------------------------ counter saturation
+  // TCK stopped in IDLE for longer than the counter's range: the counter,
+  // which runs in every state, stops at 2^20 - 1 and holds there without
+  // wrapping (the cycle compare checks the value every cycle); the guard
+  // stays IDLE and makes no record; the next rising edge reloads it.
+  localparam int SATURATION_HOLD_CYCLES = 64;
+
+  task automatic saturation_scenario();
+    int saturated_before;
+    disarm_to_idle();
+    wait_cycles(4);
+    got_records.delete();
+    saturated_before = cov_count_saturated;
+    if (tck) tck_fall_after(rand_period() / 2);
+    wait_until(last_rise_ps + (longint'(COUNT_MAX) + SATURATION_HOLD_CYCLES) * CLK_PERIOD_PS);
+    if (stall_count !== 20'(COUNT_MAX))
+      fail($sformatf("saturation: stall_count=%0d after TCK stopped past the range", stall_count));
+    if (cov_count_saturated - saturated_before < SATURATION_HOLD_CYCLES / 2)
+      fail($sformatf(
+           "saturation: only %0d cycles at the saturation value",
+           cov_count_saturated - saturated_before
+           ));
+    if (m_state != GUARD_IDLE || guard_override !== 1'b0)
+      fail("saturation: guard left IDLE with the pins not owned");
+    expect_no_record("saturation in IDLE");
+    tck_run(2);
+    wait_cycles(4);
+    if (stall_count === 20'(COUNT_MAX))
+      fail("saturation: a rising edge did not reload the counter");
+  endtask
+
   // ------------------------------------------------------------------ random operation
   task automatic random_operation(input int steps);
     int action;
@@ -1626,7 +1699,10 @@ module tb_stall_guard;
   initial begin
     int unsigned random_threshold;
     if (!$value$plusargs("seed=%d", seed)) seed = 0;
-    for (int state = 0; state < 4; state++) cov_reset_in_state[state] = 0;
+    for (int state = 0; state < 4; state++) begin
+      cov_reset_in_state[state] = 0;
+      cov_count_runs_in_state[state] = 0;
+    end
     // Power-up: rst_sys from time 0 for a random 4 to 10 cycles.
     rst_request = $urandom_range(3, 9);
     wait (edges > 12);
@@ -1658,6 +1734,7 @@ module tb_stall_guard;
     handover_scenarios();
     loss_scenarios();
     alias_scenarios();
+    saturation_scenario();
 
     disarm_to_idle();
     set_threshold($urandom_range(int'(STALL_MIN_THRESHOLD), RANDOM_THRESHOLD_MAX));
@@ -1711,6 +1788,11 @@ module tb_stall_guard;
         cov_handover_trip, cov_handover_release);
     $display("NOTE resets in INIT=%0d IDLE=%0d ARMED=%0d TRIPPED=%0d", cov_reset_in_state[0],
              cov_reset_in_state[1], cov_reset_in_state[2], cov_reset_in_state[3]);
+    $display("NOTE stall counter counting cycles: INIT=%0d IDLE=%0d ARMED=%0d TRIPPED=%0d",
+             cov_count_runs_in_state[0], cov_count_runs_in_state[1], cov_count_runs_in_state[2],
+             cov_count_runs_in_state[3]);
+    $display("NOTE stall counter reloads=%0d cycles saturated=%0d", cov_count_reload,
+             cov_count_saturated);
     if (trips_measured == 0) fail("no trip latency measured");
     if (lat_max > TRIP_TARGET_MAX)
       fail($sformatf("trip latency max T+%0d exceeds target T+%0d", lat_max, TRIP_TARGET_MAX));
@@ -1734,6 +1816,12 @@ module tb_stall_guard;
       if (cov_reset_in_state[state] == 0)
         fail($sformatf("rst_sys never asserted in %s", state_name(state[1:0])));
     end
+    for (int state = 0; state < 4; state++) begin
+      if (cov_count_runs_in_state[state] == 0)
+        fail($sformatf("stall counter never counted in %s", state_name(state[1:0])));
+    end
+    if (cov_count_reload == 0) fail("stall counter reload not covered");
+    if (cov_count_saturated == 0) fail("stall counter saturation not covered");
     if (cov_drops == 0) fail("no record drop covered");
     if (cov_lost_records == 0) fail("no record with lost = 1 covered");
     if (cov_release_older == 0) fail("RELEASE older than TRIP not covered");
