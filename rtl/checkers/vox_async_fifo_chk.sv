@@ -37,9 +37,13 @@ module vox_async_fifo_chk #(
 
   always @(posedge rd_clk) rd_rst_prev <= rd_rst;
   always @(posedge wr_clk or posedge wr_rst) if (wr_rst) wr_rst_seen <= 1'b1;
+  // wr_rst at the previous wr_clk edge: a first reset seen at one edge only
+  // (wr_clk running before rd_clk's first edge) leaves $past at a random value.
+  logic wr_rst_prev = 1'b1;
+  always @(posedge wr_clk) wr_rst_prev <= wr_rst;
 
   a_wr_gray_one_bit :
-  assert property (@(posedge wr_clk) disable iff (!wr_side_running) $countones(
+  assert property (@(posedge wr_clk) disable iff (!wr_side_running || wr_rst_prev) $countones(
       wr_gray_reg ^ $past(wr_gray_reg)
   ) <= 1)
   else $error("async_fifo: write Gray pointer %b -> %b", $past(wr_gray_reg), wr_gray_reg);
@@ -104,6 +108,52 @@ module vox_async_fifo_chk #(
   else
     $error(
         "async_fifo: m_rd_data changed from %h to %h while stalled", $past(m_rd_data), m_rd_data
+    );
+
+  // Port-level order: each accepted write is kept in a reference memory at
+  // its write number, counted from the handshakes and reset with its side,
+  // and the read with the same number must return it, after it was written
+  // and with no more than the depth outstanding. Twice the depth of
+  // numbers keeps an unread word from being overwritten meanwhile.
+  localparam int unsigned REF_DEPTH = 2 * (1 << ADDR_WIDTH);
+
+  logic [WIDTH-1:0] ref_mem[REF_DEPTH];
+
+  int unsigned ref_wr_count = 0;
+  int unsigned ref_rd_count = 0;
+  wire [WIDTH-1:0] ref_expected = ref_mem[ref_rd_count%REF_DEPTH];
+
+  always @(posedge wr_clk or posedge wr_rst) begin
+    if (wr_rst) ref_wr_count <= 0;
+    else if (s_wr_valid && !wr_full) ref_wr_count <= ref_wr_count + 1;
+  end
+
+  always @(posedge wr_clk) begin
+    if (!wr_rst && s_wr_valid && !wr_full) ref_mem[ref_wr_count%REF_DEPTH] <= s_wr_data;
+  end
+
+  always @(posedge rd_clk) begin
+    if (rd_rst) ref_rd_count <= 0;
+    else if (m_rd_valid && m_rd_ready) ref_rd_count <= ref_rd_count + 1;
+  end
+
+  a_words_within_depth :
+  assert property (@(posedge rd_clk) disable iff (!both_sides_reset_done)
+      ref_wr_count - ref_rd_count <= DEPTH)
+  else
+    $error("async_fifo: %0d words accepted, %0d read: above the depth", ref_wr_count, ref_rd_count);
+
+  a_read_in_write_order :
+  assert property (@(posedge rd_clk) disable iff (!both_sides_reset_done)
+      m_rd_valid && m_rd_ready |-> ref_rd_count < ref_wr_count && m_rd_data == ref_expected)
+  else
+    $error(
+        "async_fifo: read %0d returned %h, write %0d was %h (%0d written)",
+        ref_rd_count,
+        m_rd_data,
+        ref_rd_count,
+        ref_expected,
+        ref_wr_count
     );
 
   a_rd_valid_low_in_reset :

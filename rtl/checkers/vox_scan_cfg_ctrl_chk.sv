@@ -109,6 +109,48 @@ module vox_scan_cfg_ctrl_chk #(
   ))
   else $error("cfg_ctrl: safe set or threshold changed after a cycle with cfg_lock");
 
+  // The same in the specification's terms, from the ports: the word taken on
+  // the previous edge (not one that sampled rst_sys) is applied on this one;
+  // a COMMIT is index 0x40 with value 0, and cfg_lock and the poison count
+  // as sampled in the cycle that applies it. Checked after the first
+  // rst_sys, since the input register holds a power-up value before it.
+  logic        reset_seen = 1'b0;
+  logic        word_taken = 1'b0;
+  logic [31:0] word_taken_data;
+  logic        commit_clean_prev = 1'b0;
+
+  wire         commit_applied = word_taken && (word_taken_data == {CFG_COMMIT, 24'd0});
+
+  always @(posedge clk_sys) begin
+    if (rst_sys) reset_seen <= 1'b1;
+    word_taken        <= s_cfg_valid && s_cfg_ready && !rst_sys;
+    word_taken_data   <= s_cfg_data;
+    commit_clean_prev <= commit_applied && !cfg_lock && !poison_reg;
+  end
+
+  a_change_only_by_unlocked_commit :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) history_ok && reset_seen && !$past(
+      rst_sys
+  ) && !($stable(
+      safe_o
+  ) && $stable(
+      safe_oe
+  ) && $stable(
+      stall_threshold
+  )) |-> commit_clean_prev)
+  else $error("cfg_ctrl: active set changed without an unlocked COMMIT on a clean shadow");
+
+  a_unlocked_commit_lands :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) reset_seen && commit_applied &&
+                   !cfg_lock && !poison_reg |=> safe_o == $past(
+      shadow_o_reg
+  ) && safe_oe == $past(
+      shadow_oe_reg
+  ) && stall_threshold == $past(
+      shadow_threshold_reg
+  ))
+  else $error("cfg_ctrl: unlocked COMMIT on a clean shadow did not land whole");
+
   a_reset_values :
   assert property (@(posedge clk_sys) history_ok && $past(
       rst_sys

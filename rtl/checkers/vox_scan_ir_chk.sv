@@ -45,6 +45,7 @@ module vox_scan_ir_chk #(
   logic [IR_LEN-1:0] value_before_last_fall;
   logic              load_before_last_fall;
   logic              tlr_before_last_fall;
+  logic [IR_LEN-1:0] stage_before_last_fall;
   logic              fall_seen = 1'b0;
   logic              rise_seen = 1'b0;
 
@@ -76,6 +77,7 @@ module vox_scan_ir_chk #(
     value_before_last_fall <= ir_value;
     load_before_last_fall <= update_ir || tlr;
     tlr_before_last_fall <= tlr;
+    stage_before_last_fall <= shift_reg;
   end
 
   a_instr_onehot_rise :
@@ -174,6 +176,14 @@ module vox_scan_ir_chk #(
         value_before_last_fall,
         ir_value
     );
+
+  // A falling edge in Update-IR (outside Test-Logic-Reset) loads the shift
+  // stage it sees into the latch.
+  a_update_loads_stage :
+  assert property (@(negedge tck) disable iff (!trst_n)
+      fall_seen && !trst_since_fall && load_before_last_fall && !tlr_before_last_fall |->
+      ir_value == stage_before_last_fall)
+  else $error("ir: Update-IR loaded %b, the shift stage was %b", ir_value, stage_before_last_fall);
 
 endmodule
 

@@ -5,6 +5,9 @@
 module vox_scan_stall_guard_chk (
     input logic        clk_sys,
     input logic        rst_sys,
+    input logic        tck_activity,
+    input logic        instr_extest,
+    input logic        tap_tlr,
     input logic [19:0] stall_threshold,
     input logic        guard_override,
     input logic        guard_tripped,
@@ -159,6 +162,91 @@ module vox_scan_stall_guard_chk (
   assert property (@(posedge clk_sys) disable iff (rst_sys)
                    (state_reg == GUARD_TRIPPED && tlr_sync) |-> state_next == GUARD_IDLE)
   else $error("stall_guard: TRIPPED with tap_tlr goes to %0d, not IDLE", state_next);
+
+  // The override falls through Test-Logic-Reset, or leaving rst_sys with the
+  // pins no longer owned.
+  logic       override_past;
+  logic       tlr_sync_past;
+  logic [1:0] state_past;
+
+  always @(posedge clk_sys) begin
+    override_past <= guard_override;
+    tlr_sync_past <= tlr_sync;
+    state_past    <= state_reg;
+  end
+
+  a_override_falls_only_by_tlr :
+  assert property (@(posedge clk_sys) history_ok && !rst_sys_past && override_past &&
+                   !guard_override |-> tlr_sync_past || state_past == GUARD_INIT)
+  else $error("stall_guard: guard_override fell without tap_tlr");
+
+  // ------------------------------------------------------------ trip bounds
+  // Measured at the synchronizer inputs as clk_sys samples them. Activity is
+  // a change of the sampled tck_activity; since_change counts edges since
+  // the last one. since_restart also counts rst_sys, which restarts the
+  // stall counter as a change two edges earlier would. The bounds hold for a
+  // threshold that has not changed over the window.
+  localparam int unsigned RUN_MAX = 32'h00FF_FFFF;
+  localparam int unsigned TRIP_BOUND = 4;
+  localparam int unsigned TRIP_BUDGET = 2;
+  localparam int unsigned NO_TRIP_MARGIN = 2;
+  localparam int unsigned SHORT_GAP_WINDOW_EXTRA = 4;
+
+  logic activity_prev;
+  logic [19:0] threshold_prev;
+  int unsigned since_change = 0;
+  int unsigned since_restart = RUN_MAX;
+  int unsigned owned_run = 0;
+  int unsigned threshold_run = 0;
+  int unsigned short_gap_run = 0;
+
+  wire activity_change = (tck_activity != activity_prev);
+  wire [31:0] threshold = 32'(stall_threshold);
+
+  always @(posedge clk_sys) begin
+    activity_prev  <= tck_activity;
+    threshold_prev <= stall_threshold;
+    if (activity_change) since_change <= 1;
+    else if (since_change < RUN_MAX) since_change <= since_change + 1;
+    if (activity_change) since_restart <= 1;
+    else if (rst_sys && since_restart >= 2) since_restart <= 3;
+    else if (since_restart < RUN_MAX) since_restart <= since_restart + 1;
+    if (!(instr_extest && !tap_tlr)) owned_run <= 0;
+    else if (owned_run < RUN_MAX) owned_run <= owned_run + 1;
+    if (stall_threshold != threshold_prev) threshold_run <= 0;
+    else if (threshold_run < RUN_MAX) threshold_run <= threshold_run + 1;
+    if (!(since_restart + NO_TRIP_MARGIN <= threshold)) short_gap_run <= 0;
+    else if (short_gap_run < RUN_MAX) short_gap_run <= short_gap_run + 1;
+  end
+
+  // Requirement: owned and no activity for threshold + 4 cycles trips; the
+  // specification's budget lands the override at threshold + 2.
+  a_trip_bound :
+  assert property (@(posedge clk_sys) since_change >= threshold + TRIP_BOUND &&
+                   owned_run >= threshold + TRIP_BOUND &&
+                   threshold_run >= threshold + TRIP_BOUND |-> guard_override)
+  else $error("stall_guard: no override %0d cycles after the last activity", since_change);
+
+  a_trip_budget :
+  assert property (@(posedge clk_sys) since_change >= threshold + TRIP_BUDGET &&
+                   owned_run >= threshold + TRIP_BUDGET &&
+                   threshold_run >= threshold + TRIP_BUDGET |-> guard_override)
+  else $error("stall_guard: no override %0d cycles after the last activity", since_change);
+
+  // No stall trip while restarts have come at most threshold - 2 cycles
+  // apart over the last threshold + 4 edges (the requirement's threshold - 4
+  // period is inside this).
+  a_no_trip_after_short_gaps :
+  assert property (@(posedge clk_sys) history_ok && !rst_sys_past && state_past == GUARD_ARMED &&
+                   state_reg == GUARD_TRIPPED &&
+                   threshold_run >= threshold + SHORT_GAP_WINDOW_EXTRA |->
+                   short_gap_run < threshold + SHORT_GAP_WINDOW_EXTRA)
+  else
+    $error(
+        "stall_guard: stall trip after %0d edges of restarts at most %0d apart",
+        short_gap_run,
+        threshold - NO_TRIP_MARGIN
+    );
 
   // ------------------------------------------------------------ trip decision
   a_trip_on_expiry :

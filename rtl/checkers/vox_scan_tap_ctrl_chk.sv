@@ -34,12 +34,14 @@ module vox_scan_tap_ctrl_chk (
   // rising edge.
   logic activity_before_last_rise;
   logic trst_before_last_rise;
+  logic [3:0] state_before_last_rise;
 
   always @(posedge tck) begin
     if (rise_count < TMS_RESET_EDGES) rise_count <= rise_count + 1;
     tms_history <= {tms_history[TMS_RESET_EDGES-2:0], tms};
     activity_before_last_rise <= tck_activity;
     trst_before_last_rise <= trst_since_rise;
+    state_before_last_rise <= state;
   end
 
   always @(posedge tck or negedge trst_n) begin
@@ -125,6 +127,44 @@ module vox_scan_tap_ctrl_chk (
   a_tlr_follows_tlr_next :
   assert property (@(posedge tck) rise_count >= 1 |=> trst_since_rise || tlr == $past(tlr_next))
   else $error("tap_ctrl: tlr=%0b after an edge that announced tlr_next=%0b", tlr, $past(tlr_next));
+
+  // The specification's next-state table, typed in row by row rather than
+  // taken from the design's case.
+  function automatic logic [3:0] table_next(input logic [3:0] from, input logic tms_value);
+    case (from)
+      TAP_RESET:      return tms_value ? TAP_RESET : TAP_RUN_IDLE;
+      TAP_RUN_IDLE:   return tms_value ? TAP_SELECT_DR : TAP_RUN_IDLE;
+      TAP_SELECT_DR:  return tms_value ? TAP_SELECT_IR : TAP_CAPTURE_DR;
+      TAP_CAPTURE_DR: return tms_value ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+      TAP_SHIFT_DR:   return tms_value ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+      TAP_EXIT1_DR:   return tms_value ? TAP_UPDATE_DR : TAP_PAUSE_DR;
+      TAP_PAUSE_DR:   return tms_value ? TAP_EXIT2_DR : TAP_PAUSE_DR;
+      TAP_EXIT2_DR:   return tms_value ? TAP_UPDATE_DR : TAP_SHIFT_DR;
+      TAP_UPDATE_DR:  return tms_value ? TAP_SELECT_DR : TAP_RUN_IDLE;
+      TAP_SELECT_IR:  return tms_value ? TAP_RESET : TAP_CAPTURE_IR;
+      TAP_CAPTURE_IR: return tms_value ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+      TAP_SHIFT_IR:   return tms_value ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+      TAP_EXIT1_IR:   return tms_value ? TAP_UPDATE_IR : TAP_PAUSE_IR;
+      TAP_PAUSE_IR:   return tms_value ? TAP_EXIT2_IR : TAP_PAUSE_IR;
+      TAP_EXIT2_IR:   return tms_value ? TAP_UPDATE_IR : TAP_SHIFT_IR;
+      default:        return tms_value ? TAP_SELECT_DR : TAP_RUN_IDLE;  // Update-IR
+    endcase
+  endfunction
+
+  wire [3:0] state_by_table = table_next(state_before_last_rise, tms_history[0]);
+
+  // Every rising edge with trst_n high follows the table, from any state.
+  a_next_state_table :
+  assert property (@(posedge tck) disable iff (!trst_n)
+      (rise_count >= 2) && !trst_since_rise |-> state == state_by_table)
+  else
+    $error(
+        "tap_ctrl: state %h after %h with tms=%0b, table says %h",
+        state,
+        state_before_last_rise,
+        tms_history[0],
+        state_by_table
+    );
 
 endmodule
 
