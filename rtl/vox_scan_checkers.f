@@ -11,3 +11,4 @@ rtl/checkers/vox_async_fifo_chk.sv
 rtl/checkers/vox_scan_evt_fifo_chk.sv
 rtl/checkers/vox_scan_evt_arb_chk.sv
 rtl/checkers/vox_scan_chk.sv
+rtl/checkers/vox_scan_cover.sv
