@@ -461,13 +461,15 @@ index              field                             value bits      rule
 0x32               stall counter (read only)         [19:0]          READ only
 0x40               COMMIT                            0               -
 0x41               DISCARD: shadow <- active         0               -
-0x80 + field       READ of the active value          0               field 0x00 .. 0x32 valid
-0xC0 + field       READ of the shadow value          0               field 0x00 .. 0x20 valid
+0x80 + field       READ of the active value          0               any field above (0x00 .. 0x32)
+0xC0 + field       READ of the shadow value          0               a writable field (0x00 .. 0x20)
 =================  ================================  ==============  ==================
 
 A write to 0x30 .. 0x32 is a bad index. A shadow READ of a read-only field
-(0xF0 .. 0xF2) is a bad index. STATUS and the two counts are sampled in the
-cycle the READ is applied (edge h + 1, see `Pipeline and ready`_):
+(0xF0 .. 0xF2) is a bad index. STATUS and the two counts are sampled by the
+edge that applies the READ (edge h + 1, see `Pipeline and ready`_): the record
+carries their values in the cycle before that edge, as a COMMIT samples
+``cfg_lock``.
 
 ========  ===================================================================
 STATUS    meaning
@@ -480,8 +482,10 @@ STATUS    meaning
 ========  ===================================================================
 
 The commit count is the count of the last COMMIT record (0 after rst_sys).
-The stall counter is the guard's raw 20-bit counter: clk_sys cycles since the
-last activity pulse plus ``STALL_RELOAD_VALUE``, saturating at 2^20 - 1; it
+The stall counter is the guard's raw 20-bit counter: loaded with
+``STALL_RELOAD_VALUE`` by the edge that ends an activity pulse and by every
+edge that samples rst_sys, one more on each other edge, saturating at
+2^20 - 1 (see `Latency budget`_); it
 runs in every guard state, so software can watch how close an EXTEST session
 runs to the threshold.
 
@@ -516,7 +520,8 @@ code  name            cause
   shadow for a retry; it does not poison.
 * READ sends READBACK with tag = ``index[6:0]`` (the field, with bit 6 set for a
   shadow READ) and value = the active or shadow value (bank bits beyond
-  N_BIDIR read 0). READ neither changes nor poisons anything.
+  N_BIDIR read 0), or the read-only field's value. An accepted READ neither
+  changes nor poisons anything.
 * The active set changes in no other cycle, and never in part.
 * rst_sys loads the active and shadow sets from STALL_CYCLES, RESET_SAFE_O
   and RESET_SAFE_OE and clears the poison and the commit count.
@@ -704,6 +709,99 @@ Integration requirements
   an EXTEST session will trip the guard; this is the intended behaviour. The
   default threshold is 2 ms at 400 MHz.
 
+Test plan and coverage
+======================
+
+``make coverage`` builds the unit and top-level tests a second time, with
+Verilator's coverage counters (``--coverage-line --coverage-user``) and the
+cover modules of ``rtl/checkers/vox_scan_cover.sv`` bound into the units, in
+a build folder of its own (``make test`` keeps its flags). It runs them,
+merges the coverage file of every passing run with ``verilator_coverage`` and
+reads the counts of each RTL file of ``rtl/vox_scan.f``
+(``tests/coverage_report.py``); checkers and testbenches are not measured.
+Targets: 90 % of lines and 90 % of branches, per RTL file and overall, and
+every cover point below hit at least once. A figure below target, a cover
+point at 0 or missing, a failed run, a point of a kind the script does not
+know, an RTL file without points and an exclusion that matches nothing or
+whose point is hit each fail the target.
+
+Runs: every unit test on all of its seeds; at the default parameters, on
+seed 1, ``top-stall``, ``top-sample``, ``top-tap``, ``top-corner``,
+``top-config``, ``top-events``, ``top-bsdl``, ``top-fasttck``,
+``top-cov-guard-lost`` and ``top-soak`` (500,000 cycles instead of
+2,000,000). Not run for coverage, and printed as skipped by the target: the
+OpenOCD and sigrok checks (their own JTAG server harness) and the top-level
+tests at the second parameter set. A top-level test that is neither run nor
+listed as skipped fails the target.
+
+How points are counted. Verilator 5.052 writes every point with a type and a
+comment; the arms of a decision are filed under both types, so the script
+sorts the points by the pair:
+
+==============================  ==============================================  ===========
+type, comment                   point                                           counted as
+==============================  ==============================================  ===========
+line, block                     a statement block that is no decision arm       line
+branch, if / else               the two arms of an ``if`` without ``else if``   branch
+line, if / elsif / else         each arm of an ``if`` ... ``else if`` chain     branch
+line, case                      each case item, ``default`` included            branch
+branch, cond_then / cond_else   the two arms of ``?:``                          branch
+user                            a cover property                                cover point
+==============================  ==============================================  ===========
+
+A branch is therefore one arm of an ``if``, an ``else if`` chain, a ``case``
+or a ``?:``, each arm one point, whichever type Verilator gives it. The line
+figure counts source lines: every point names the lines its statements stand
+on, and a line is covered when a point standing on it is hit. A point counts
+once per module, over all instances, parameter sets and runs. A generate
+branch that no tested parameter set elaborates has no points, and a
+continuous assignment without ``?:`` has none either: neither is measured.
+
+Exclusions are kept in ``tests/coverage_exclusions.txt``, one a line (file,
+point kind, the source line, the reason); an excluded point leaves both
+figures. Each exclusion names a point that the design cannot reach, or an RTL
+file that has no point at all (the top level: instances and wiring only).
+
+Cover points (``c_*`` in ``rtl/checkers/vox_scan_cover.sv``), each counted in
+every unit and top-level run that contains its unit:
+
+================  ==========================================================================
+unit              cover points
+================  ==========================================================================
+tap_ctrl          each of the 16 states; each of the 32 arcs of the next-state table, seen
+                  as the state after the edge, with no trst_n pulse between the two edges
+stall_guard       INIT -> IDLE, INIT -> TRIPPED (reset release with the pins owned),
+                  IDLE -> IDLE, IDLE -> ARMED, ARMED -> ARMED, ARMED -> IDLE,
+                  ARMED -> TRIPPED, TRIPPED -> TRIPPED, TRIPPED -> IDLE; ARMED -> IDLE in
+                  the cycle that ``expired`` is set (ownership lost first); rst_sys in IDLE,
+                  in ARMED, in TRIPPED, and in TRIPPED with the pins no longer owned
+cfg_ctrl          a CFG_ERROR record with each code 1 to 5, taken by evt_arb
+evt_src           a record dropped because the FIFO is full
+evt_fifo          FIFO full (TCK side); FIFO empty again after a read (clk_sys side)
+evt_arb           a guard, a FIFO and a config record each granted right after it waited
+                  while ``m_evt_valid`` was held with ``m_evt_ready`` low; guard granted
+                  over a waiting FIFO record; FIFO granted over a waiting config record
+vox_scan (top)    at m_evt: UPDATE_IR, TAP_RESET, TRIP and RELEASE with lost = 0 and with
+                  lost = 1; COMMIT, CFG_ERROR and READBACK with lost = 0; TAP_RESET by TMS
+                  and by trst_n; TRIP by stall and by system reset
+================  ==========================================================================
+
+Config records are never dropped, so they carry lost = 0 only and have no
+lost = 1 point. INIT -> TRIPPED cannot come in a cycle with ``expired`` set:
+INIT is the state under rst_sys and one cycle after it, and rst_sys clears
+``expired``.
+
+Measured by ``make coverage``: lines 398 of 398 and branches 218 of 218
+(100.0 % each, target 90 %) over the 15 RTL files with points, with one
+excluded point (the TAP controller's unreachable ``default`` arm); all 90 cover
+points hit, the fewest times TRIP with lost = 1 (2), TAP_RESET with lost = 1
+(3) and RELEASE with lost = 1 (4).
+
+RELEASE with lost = 1 needs a TRIP dropped while the first TRIP and RELEASE
+still wait and then a free RELEASE slot; ``top-cov-guard-lost`` builds that
+order four times a seed and checks the guard records TRIP, RELEASE, RELEASE
+with lost = 1 from the slot rule of `Trip and release records`_.
+
 Unit interfaces
 ===============
 
@@ -732,8 +830,9 @@ pad_mux         comb.     in instr_extest, tap_tlr, guard_override, core_o, core
                           upd_oe, safe_o, safe_oe, pad_i; out pad_o, pad_oe, core_i
 stall_guard     clk_sys   in tck_activity, instr_extest, tap_tlr, stall_threshold[20];
                           out guard_override, guard_tripped, cfg_lock, guard_state[2],
-                          guard_owned, stall_count[20] (flops, for STATUS);
-                          m_rec valid/ready/data
+                          guard_owned, stall_count[20] (for STATUS; guard_state and
+                          stall_count are flops, guard_owned the AND of two synchronizer
+                          outputs); m_rec valid/ready/data
 cfg_ctrl        clk_sys   s_cfg valid/ready/data; in cfg_lock, guard_state[2], guard_owned,
                           stall_count[20]; out safe_o, safe_oe, stall_threshold[20];
                           m_rec valid/ready/data
@@ -769,3 +868,130 @@ every simulation with ``--assert`` and never synthesized:
 * pad == core when not test-owned and no override;
 * tdo_oe only in Shift-IR or Shift-DR;
 * one-hot instruction decode; rst_sys held >= 4 cycles.
+
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on the harnesses in ``formal/``: one
+``<unit>.sby`` per unit, its properties in ``formal/<unit>_props.sv`` bound to
+the unit, and one make target per task (``formal-<unit>-<task>``). A task
+passes only with status PASS: a failed, undecided, erroring or timed-out
+proof fails the target, and so does a task listed in a ``.sby`` but not in
+``mk/formal.mk``, or a harness with fewer or more properties than its
+``.sby`` counts. ``abc pdr`` decides a property for every reachable state, with
+no depth; ``smtbmc`` k-induction proves the base case and the induction step
+at the depth given. Each property is also a concurrent assertion in the
+unit's bound checker, so every simulation checks it too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 12 10 18
+
+   * - property
+     - unit
+     - engine
+     - depth / induction
+     - make target
+   * - Next state as in the TAP controller table, from any state; an edge
+       with trst_n low ends in Test-Logic-Reset; five TMS = 1 edges reach it;
+       trst_n forces it at once; ``tlr`` = (state is Test-Logic-Reset);
+       ``tlr_next``, the decodes and the activity toggle
+     - tap_ctrl
+     - abc pdr
+     - unbounded
+     - ``formal-tap_ctrl-prove``
+   * - Instruction flags one-hot and the decode of the IR latch, every other
+       opcode (all ones included) BYPASS; IDCODE under trst_n and after a
+       falling edge in Test-Logic-Reset; Update-IR loads the shift stage
+     - ir, IR_LEN 5, 3 and 8
+     - abc pdr, multiclock
+     - unbounded
+     - ``formal-ir-len5``, ``-len3``, ``-len8``
+   * - Pad multiplexer table (override, test-owned, core) for every pin and
+       input value; core_i = pad_i
+     - pad_mux, 16 + 4 and 1 + 0 pins
+     - abc pdr
+     - combinational
+     - ``formal-pad_mux-n16``, ``-n1``
+   * - Override = TRIPPED, or under rst_sys the owned level; guard_tripped =
+       TRIPPED; TRIPPED left, and the override dropped, only on the
+       synchronized Test-Logic-Reset level (or through rst_sys)
+     - stall_guard
+     - abc pdr
+     - unbounded
+     - every ``formal-stall_guard-*`` proof task
+   * - Trip bound: owned and no change of the sampled tck_activity for
+       T + 4 cycles gives the override; also at T + 2, the budget above;
+       T constant in 8 .. 12
+     - stall_guard
+     - abc pdr
+     - unbounded
+     - ``formal-stall_guard-trip``
+   * - No trip: changes at most T - 4 cycles apart from power-up; at most
+       T - 2 apart (the margin a late capture uses); locally, no stall trip
+       after T + 4 edges of restarts at most T - 2 apart
+     - stall_guard
+     - abc pdr
+     - unbounded
+     - ``formal-stall_guard-no_trip``, ``-no_trip_margin``, ``-trip_local``
+   * - The active set (safe_o, safe_oe, stall_threshold) changes only on the
+       edge that applies a COMMIT (0x40, value 0) with cfg_lock low and the
+       shadow clean in the cycle before that edge, and then equals the whole
+       shadow; such a COMMIT always lands
+     - cfg_ctrl, 16 and 20 pins
+     - smtbmc (yices)
+     - k = 12
+     - ``formal-cfg_ctrl-n16``, ``-n20``
+   * - Each Gray pointer moves at most one bit an edge; no write into a full
+       FIFO and no read of an empty one (port counts and pointers); the record
+       is built from the word read
+     - evt_fifo (22 bits, 4 deep)
+     - abc pdr, multiclock
+     - unbounded
+     - ``formal-evt_fifo-evt``
+   * - Every accepted word is read exactly once and in order (one tracked
+       word, picked freely), and the properties of the row above
+     - vox_async_fifo, 1 bit, 4 deep
+     - abc pdr, multiclock
+     - unbounded
+     - ``formal-evt_fifo-order``
+   * - m_evt_valid and m_evt_data held until m_evt_ready; a granted record is
+       on the output one edge later; no record made up; the readies are the
+       fixed priority guard > FIFO > config into a free output register
+     - evt_arb
+     - abc pdr
+     - unbounded
+     - ``formal-evt_arb-prove``
+   * - Reachability of each assumption set: a trip exactly at T + 2, ARMED
+       at the widest allowed gap, a COMMIT that changes the whole set and a
+       locked one, a full FIFO and a tracked word from a reused entry, a
+       take on the edge a stall ends
+     - stall_guard, cfg_ctrl, FIFO, evt_arb
+     - smtbmc cover
+     - 40, 12, 40, 8 steps
+     - the ``*_cover`` tasks
+
+Models and their limits:
+
+* tap_ctrl, stall_guard, cfg_ctrl and evt_arb take one model step per edge of
+  their clock, all other inputs free (trst_n between tck edges). ir and the
+  FIFO are multiclock models: tck, clk_sys and trst_n are free inputs, so
+  every order, ratio and coincidence of edges is included and no clocking
+  assumption is made. A synchronizer that resolves late behaves as if its
+  input had changed one edge later, which the free inputs include;
+  metastability itself is not modelled.
+* Assumptions, all from the integration requirements: rst_sys at power-up
+  (cfg_ctrl), held at least 4 cycles (the no-trip tasks, the FIFO) and at
+  least 4 clk_sys cycles at every assertion (the FIFO). The stall threshold
+  is a constant from 8 to 12 (the active threshold changes only in a COMMIT,
+  which the lock keeps out of an EXTEST session); the legal thresholds, 64
+  and above, are simulated only (``unit-stall_guard``, ``top-stall``).
+* The trip and no-trip bounds are counted from a change of tck_activity as
+  clk_sys samples it; the tck edge comes up to one cycle before that sample
+  (see `Latency budget`_). For the no-trip bound, rst_sys counts as a
+  restart of the stall counter two edges before its release.
+* The word order is proved at 1 bit of data: the FIFO never looks at its
+  data, so each data bit is its own copy of the 1-bit FIFO. The common FIFO
+  at other depths (8 entries) is simulated only (``unit-async_fifo_a3``).
+* Only safety properties are proved: that a word written is eventually
+  readable out of the FIFO is not.
