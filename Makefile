@@ -107,11 +107,14 @@ clean:
 	rm -rf $(BUILD)
 
 # ---------------------------------------------------------------- synthesis (outside CI)
+# synth-timing-<block> uses flow/<block>_config.mk and constraints/<block>.sdc.
 .PHONY: synth-timing
-synth-timing:
-	flow/synth_timing.sh
+synth-timing: synth-timing-vox_scan
+synth-timing-%:
+	flow/synth_timing.sh $* $(BUILD)
 
 # Placement and clock-tree synthesis with the flow's repair (outside CI).
 .PHONY: cts-timing
-cts-timing:
-	flow/cts_timing.sh
+cts-timing: cts-timing-vox_scan
+cts-timing-%:
+	flow/cts_timing.sh $* $(BUILD)
