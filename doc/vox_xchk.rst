@@ -235,17 +235,35 @@ h + 3      check: **pass** if ``diff_o[k]`` and ``diff_oe[k]`` are 1 and no
 * A real disagreement on pin k at edge h + 2 is not seen (the injection
   replaces A's view of pin k for that edge), and pin k holds its output from
   edge h + 1. This is the self-test's one-edge blind spot.
-* Self-tests may follow each other on consecutive words; each has its own
-  injection and check edge. A SELFTEST is also run while the fault is
-  latched (its record still tells whether the comparator works).
+* Rate bound: the self-test is *busy* from the apply edge h + 1 to
+  SELFTEST_COOLDOWN = 4 edges after its check edge (through edge h + 7). A
+  SELFTEST applied while busy is refused: CFG_ERROR with code 7 (self-test
+  busy), tag 0x42, no injection, no poison (the word is well formed; the
+  shadow is untouched). So the next injection is at edge h + 9 at the
+  earliest: at most one injected compare in every SELFTEST_PERIOD = 7 edges,
+  and every pin is compared at at least 6 of every 7 edges, whatever
+  s_cfg carries. A real disagreement on pin k therefore still reaches the
+  counter (at weight W per compare, at least 6 compares in 7) and the
+  output stage. A SELFTEST is also run while the fault is latched (its
+  record still tells whether the comparator works).
 
-Covered: the pin-number decode, pin k's two comparator XORs producing 1,
+Covered: the pin-number decode, pin k's view multiplexer selecting the
+injected value, pin k's two comparator XORs producing 1, the flag gating,
 pin k's flag flops, the check logic, and (while the other pins agree) the
-absence of crosstalk from the injection into any other pin's flag. Not covered: the OR reduction into ``mismatch_any``, the
-counter, the fault latch and pin k's output multiplexer (the hold overrides
-it), and the comparator's XORs producing 0 for equal inputs (ordinary
-operation shows that every cycle). The injection must stay in front of the
-XORs through synthesis; see `Integration requirements`_.
+absence of crosstalk from the injection into any other pin's flag. Not
+covered: the view multiplexer's A path and the XORs producing 0 for equal
+inputs (ordinary operation shows that every cycle), the OR reduction into
+``mismatch_any``, the counter, the fault latch and pin k's output
+multiplexer (the hold overrides it).
+
+What it relies on: each pin's two XORs are one instance of
+``vox_xchk_pin_compare`` (rtl/vox_xchk_pin_compare.v) and the view
+multiplexer sits outside it, in front of its inputs. Inside one module
+synthesis may legally fold the injection into the flag (flag = inject or
+(a xor b)), after which a stuck XOR still passes; with the XORs behind a
+kept module boundary the injected value must go through them. The
+guarantee therefore depends on synthesis keeping the hierarchy of
+``vox_xchk_pin_compare``; see `Integration requirements`_.
 
 Events (m_evt)
 ==============
@@ -385,8 +403,11 @@ code  name                cause
                           bit); SELFTEST with bits [23:8] set or k >= N_PINS
 3     value below min.    MISMATCH_WEIGHT = 0 or FAULT_LIMIT = 0
 5     poisoned            COMMIT after a rejected word
-4     locked              COMMIT while ``fault`` is 1
+4     locked              COMMIT while the output stage is forced safe (``force_safe``:
+                          the fault latched, or latching at this edge)
 6     limit below weight  COMMIT with shadow FAULT_LIMIT < shadow MISMATCH_WEIGHT
+7     self-test busy      SELFTEST while a self-test runs or cools down (see
+                          `Comparator self-test`_); no poison
 ====  ==================  =============================================================
 
 * Writes go to the shadow set and make no record. An accepted SELFTEST makes
@@ -400,7 +421,14 @@ code  name                cause
 * A COMMIT that is not refused copies the whole shadow into the active set
   at the edge that applies it and sends COMMIT with the new commit count
   (20 bits, wraps). The active set changes in no other cycle, and never in
-  part. The lock is ``fault`` as it stands in the cycle before that edge.
+  part. The lock is ``fault`` or ``force_safe`` in the cycle before that
+  edge: the latched fault, or a fault that latches at that very edge (the counter's
+  new value reaches the limit, or a failed self-test check). A COMMIT
+  applied at the fault-latching edge is therefore refused with code 4, and
+  the latched fault keeps the safe set that was active when it latched.
+  ``force_safe`` is the fault flop or a compare of the counter flops and the
+  self-test check flops; it is not a function of s_cfg, so ``s_cfg_ready``
+  still comes from flops only.
 * READ sends READBACK with tag = ``index[6:0]`` and value = the active or
   shadow value (bank bits beyond N_PINS read 0). READ changes nothing.
 * rst_sys loads both sets from RESET_SAFE_O, RESET_SAFE_OE,
@@ -453,9 +481,11 @@ Integration requirements
   (vox_fmon) does.
 * The self-test means something only if the injection stays in front of
   the comparator's XORs; merging the injection multiplexer into the XOR is
-  a legal optimization that would leave pin k's XOR untested. The RTL marks
-  the comparator's view nets ``keep`` for synthesis; a flow that
-  restructures logic after synthesis must keep them too.
+  a legal optimization that would leave pin k's XOR untested. Synthesis must
+  keep the hierarchy of ``vox_xchk_pin_compare`` (keep_hierarchy, as for the
+  synchronizer wrappers), and a flow that restructures logic after synthesis
+  must not flatten it either. A ``keep`` on the view nets is not enough: it
+  keeps the net, not its use.
 * Feed ``out_o``/``out_oe`` to vox_scan's ``core_o``/``core_oe`` with the same
   N_PINS = N_BIDIR; vox_scan's own safe set then applies on a stall trip, this
   one on a disagreement or fault.
@@ -468,24 +498,29 @@ One module per file in ``rtl/``, prefix ``vox_xchk_``. Constants are in
 (``rtl/vox_defs.vh``). The top level ``rtl/vox_xchk.v`` holds ports,
 parameter checks and instances only.
 
-==========  ==================================================================================
-unit        ports (beyond clk_sys and rst_sys)
-==========  ==================================================================================
-skew_line   SKEW, N_PINS; in a_o, a_oe; out a_dly_o, a_dly_oe, a_valid
-compare     in a_dly_o, a_dly_oe, a_valid, b_o, b_oe, inject_mask, safe_o, safe_oe,
-            force_safe; out out_o, out_oe (flops), mismatch_any, diff_o, diff_oe,
-            stage_b_o, stage_b_oe (stage-1 flops)
-bucket      in mismatch_any, diff_o, diff_oe, stage_b_o, stage_b_oe, check_mask,
-            selftest_fail, weight[8], limit[16], fault_level[16] (= limit - weight);
-            out force_safe (fault latched at or before this edge), fault, fault_cause[2],
-            disc_count[16] (flops); m_rec valid/ready/data
-selftest    in selftest_start, selftest_pin[8], diff_o, diff_oe; out inject_mask,
-            check_mask (flops), selftest_fail (at the check edge); m_rec valid/ready/data
-cfg_ctrl    s_cfg valid/ready/data; in fault, fault_cause, disc_count; out safe_o,
-            safe_oe, weight, limit, fault_level (active set, flops), selftest_start,
-            selftest_pin (from the input register); m_rec valid/ready/data
-evt_arb     s_bucket, s_selftest, s_cfg_rec valid/ready/data; m_evt valid/ready/data
-==========  ==================================================================================
+============  ==================================================================================
+unit          ports (beyond clk_sys and rst_sys)
+============  ==================================================================================
+skew_line     SKEW, N_PINS; in a_o, a_oe; out a_dly_o, a_dly_oe, a_valid
+compare       in a_dly_o, a_dly_oe, a_valid, b_o, b_oe, inject_mask, safe_o, safe_oe,
+              force_safe; out out_o, out_oe (flops), mismatch_any, diff_o, diff_oe,
+              stage_b_o, stage_b_oe (stage-1 flops)
+bucket        in mismatch_any, diff_o, diff_oe, stage_b_o, stage_b_oe, check_mask,
+              selftest_fail, weight[8], limit[16], fault_level[16] (= limit - weight);
+              out force_safe (fault latched at or before this edge), fault, fault_cause[2],
+              disc_count[16] (flops); m_rec valid/ready/data
+pin_compare   one per pin, combinational: in view_o, view_oe, b_o, b_oe; out raw_o,
+              raw_oe
+              (the XORs; kept as its own hierarchy by synthesis)
+selftest      in selftest_start, selftest_pin[8], diff_o, diff_oe; out inject_mask,
+              check_mask (flops), selftest_fail (at the check edge), selftest_busy
+              (from flops); m_rec valid/ready/data
+cfg_ctrl      s_cfg valid/ready/data; in fault, force_safe, fault_cause, disc_count,
+              selftest_busy; out safe_o, safe_oe, weight, limit, fault_level (active
+              set, flops), selftest_start,
+              selftest_pin (from the input register); m_rec valid/ready/data
+evt_arb       s_bucket, s_selftest, s_cfg_rec valid/ready/data; m_evt valid/ready/data
+============  ==================================================================================
 
 Inside the block every valid/ready pair follows the usual rules: valid held
 until ready, data stable while valid and not ready.
@@ -506,8 +541,9 @@ simulation with ``--assert`` and never synthesized:
   exactly at the edge whose new count reaches L (or a failed check) and
   never falls without rst_sys; one FAULT record per latch;
 * one injection at a time per edge, never onto an output, never into the
-  counter; check edge exactly one after the injection;
+  counter; check edge exactly one after the injection; no start while busy
+  and at most one injection in SELFTEST_PERIOD edges;
 * the active set changes only whole and in a commit cycle, never while
-  ``fault``; FAULT_LIMIT >= MISMATCH_WEIGHT >= 1 in the active set;
+  ``fault`` or ``force_safe``; FAULT_LIMIT >= MISMATCH_WEIGHT >= 1 in the active set;
 * valid/ready rules on s_cfg, m_evt and the internal record streams; fixed
   priority; record types from their own sources only.

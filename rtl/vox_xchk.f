@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/vox_xchk_skew_line.v
+rtl/vox_xchk_pin_compare.v
 rtl/vox_xchk_compare.v
 rtl/vox_xchk_bucket.v
 rtl/vox_xchk_selftest.v

@@ -73,6 +73,7 @@ module vox_xchk #(
   wire [N_PINS-1:0] stage_b_oe;
   wire              selftest_fail;
   wire              selftest_start;
+  wire              selftest_busy;
   wire [       7:0] selftest_pin;
   wire [       7:0] weight;
   wire [      15:0] limit;
@@ -163,6 +164,7 @@ module vox_xchk #(
       .inject_mask   (inject_mask),
       .check_mask    (check_mask),
       .selftest_fail (selftest_fail),
+      .selftest_busy (selftest_busy),
       .m_rec_valid   (selftest_rec_valid),
       .m_rec_ready   (selftest_rec_ready),
       .m_rec_data    (selftest_rec_data)
@@ -181,6 +183,7 @@ module vox_xchk #(
       .s_cfg_ready   (s_cfg_ready),
       .s_cfg_data    (s_cfg_data),
       .fault         (fault),
+      .force_safe    (force_safe),
       .fault_cause   (fault_cause),
       .disc_count    (disc_count),
       .safe_o        (safe_o),
@@ -190,6 +193,7 @@ module vox_xchk #(
       .fault_level   (fault_level),
       .selftest_start(selftest_start),
       .selftest_pin  (selftest_pin),
+      .selftest_busy (selftest_busy),
       .m_rec_valid   (cfg_rec_valid),
       .m_rec_ready   (cfg_rec_ready),
       .m_rec_data    (cfg_rec_data)

@@ -16,6 +16,7 @@ module vox_xchk_cfg_ctrl #(
     output wire              s_cfg_ready,
     input  wire [      31:0] s_cfg_data,
     input  wire              fault,
+    input  wire              force_safe,
     input  wire [       1:0] fault_cause,
     input  wire [      15:0] disc_count,
     output wire [N_PINS-1:0] safe_o,
@@ -25,6 +26,7 @@ module vox_xchk_cfg_ctrl #(
     output wire [      15:0] fault_level,
     output wire              selftest_start,
     output wire [       7:0] selftest_pin,
+    input  wire              selftest_busy,
     output wire              m_rec_valid,
     input  wire              m_rec_ready,
     output wire [      31:0] m_rec_data
@@ -164,17 +166,24 @@ module vox_xchk_cfg_ctrl #(
   wire word_commit = !word_rejected && word_is_commit;
   wire commit_poisoned = word_commit && poison_reg;
   wire shadow_limit_low = ({{WEIGHT_PAD{1'b0}}, shadow_weight_reg} > shadow_limit_reg);
-  wire commit_fire = word_valid_reg && word_commit && !poison_reg && !fault && !shadow_limit_low;
+  // The lock is the latched fault or the output stage's force_safe (which
+  // includes the fault that latches at this edge), so a COMMIT applied at the
+  // fault-latching edge cannot change the latched fault's safe set.
+  wire locked = fault || force_safe;
+  wire commit_fire = word_valid_reg && word_commit && !poison_reg && !locked && !shadow_limit_low;
   wire write_o = !word_rejected && !word_is_read && field_is_bank_o;
   wire write_oe = !word_rejected && !word_is_read && field_is_bank_oe;
   wire write_weight = !word_rejected && !word_is_read && field_is_weight;
   wire write_limit = !word_rejected && !word_is_read && field_is_limit;
   wire word_discard = !word_rejected && word_is_discard;
-  wire word_selftest = !word_rejected && word_is_selftest;
+  // A SELFTEST while one runs or cools down is refused, so that a stream of
+  // SELFTEST words cannot keep a pin out of the comparison.
+  wire word_selftest = !word_rejected && word_is_selftest && !selftest_busy;
+  wire selftest_refused = !word_rejected && word_is_selftest && selftest_busy;
   wire word_readback = !word_rejected && word_is_read;
   // Accepted writes, DISCARD and SELFTEST are the only words without a
-  // record; this does not depend on the fault, so s_cfg_ready comes from
-  // flops only.
+  // record; this depends on flops only (the self-test's busy flag, never
+  // the fault), so s_cfg_ready comes from flops only.
   wire word_makes_record = !(write_o || write_oe || write_weight || write_limit ||
       word_discard || word_selftest);
 
@@ -191,7 +200,9 @@ module vox_xchk_cfg_ctrl #(
       // Poison takes precedence over the lock: a refused COMMIT never leaves
       // a partly rejected shadow waiting for a retry.
       error_code = CFG_ERR_POISONED;
-    end else if (fault) begin
+    end else if (selftest_refused) begin
+      error_code = CFG_ERR_SELFTEST_BUSY;
+    end else if (locked) begin
       error_code = CFG_ERR_LOCKED;
     end else begin
       // The one error left: a COMMIT whose shadow limit is below its weight.

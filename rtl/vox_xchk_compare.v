@@ -31,14 +31,27 @@ module vox_xchk_compare #(
 
   // The comparator's view of A: on the injected pin it is B inverted, so a
   // working comparator must flag that pin on o and oe whatever A holds. The
-  // view nets are kept through synthesis so that the injection stays in
-  // front of the XORs it tests instead of being folded into them.
-  (* keep = "true" *) wire [N_PINS-1:0] view_o;
-  assign view_o = (inject_mask & ~b_o) | (~inject_mask & a_dly_o);
-  (* keep = "true" *) wire [N_PINS-1:0] view_oe;
-  assign view_oe = (inject_mask & ~b_oe) | (~inject_mask & a_dly_oe);
-  wire    [N_PINS-1:0] raw_o = view_o ^ b_o;
-  wire    [N_PINS-1:0] raw_oe = view_oe ^ b_oe;
+  // XORs are one vox_xchk_pin_compare per pin, a module kept whole through
+  // synthesis, so the injection stays in front of the gates it tests.
+  wire [N_PINS-1:0] view_o = (inject_mask & ~b_o) | (~inject_mask & a_dly_o);
+  wire [N_PINS-1:0] view_oe = (inject_mask & ~b_oe) | (~inject_mask & a_dly_oe);
+  wire [N_PINS-1:0] raw_o;
+  wire [N_PINS-1:0] raw_oe;
+
+  genvar pin_index;
+  generate
+    for (pin_index = 0; pin_index < N_PINS; pin_index = pin_index + 1) begin : g_pin
+      vox_xchk_pin_compare u_pin_compare (
+          .view_o (view_o[pin_index]),
+          .view_oe(view_oe[pin_index]),
+          .b_o    (b_o[pin_index]),
+          .b_oe   (b_oe[pin_index]),
+          .raw_o  (raw_o[pin_index]),
+          .raw_oe (raw_oe[pin_index])
+      );
+    end
+  endgenerate
+
   wire    [N_PINS-1:0] disagree = raw_o | raw_oe;
 
   // An invalid compare (skew line still filling after rst_sys) flags no pin

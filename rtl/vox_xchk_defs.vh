@@ -65,6 +65,12 @@ localparam [7:0] CFG_SELFTEST = 8'h42;
 // shadow limit is below its shadow weight.
 localparam [19:0] CFG_ERR_BELOW_MIN = CFG_ERR_THRESHOLD_LOW;
 localparam [19:0] CFG_ERR_LIMIT_BELOW_WEIGHT = 20'd6;
+// Code 7: a SELFTEST while a self-test runs or cools down.
+localparam [19:0] CFG_ERR_SELFTEST_BUSY = 20'd7;
+// Edges after a self-test's check edge during which a new SELFTEST is
+// refused, so that an injected compare is at most one in SELFTEST_PERIOD.
+localparam integer SELFTEST_COOLDOWN = 4;
+localparam integer SELFTEST_PERIOD = SELFTEST_COOLDOWN + 3;
 
 // STATUS value bits.
 localparam integer STATUS_FAULT_BIT = 0;

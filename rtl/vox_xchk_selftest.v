@@ -15,6 +15,7 @@ module vox_xchk_selftest #(
     output wire [N_PINS-1:0] inject_mask,
     output wire [N_PINS-1:0] check_mask,
     output wire              selftest_fail,
+    output wire              selftest_busy,
     output wire              m_rec_valid,
     input  wire              m_rec_ready,
     output wire [      31:0] m_rec_data
@@ -32,6 +33,10 @@ module vox_xchk_selftest #(
 
   localparam integer RECORD_VALUE_WIDTH = EVT_VALUE_MSB - EVT_VALUE_LSB + 1;
   localparam integer TAG_WIDTH = EVT_TAG_MSB - EVT_TAG_LSB + 1;
+  localparam integer COOLDOWN_WIDTH = $clog2(SELFTEST_COOLDOWN + 1);
+  localparam [COOLDOWN_WIDTH-1:0] COOLDOWN_LOAD = SELFTEST_COOLDOWN[COOLDOWN_WIDTH-1:0];
+  localparam [COOLDOWN_WIDTH-1:0] COOLDOWN_ONE = 1;
+  localparam [COOLDOWN_WIDTH-1:0] COOLDOWN_ZERO = 0;
 
   // ------------------------------------------------------------ injection
   // The pin number is decoded to a one-hot mask into a flop, so that the
@@ -51,6 +56,7 @@ module vox_xchk_selftest #(
   reg [N_PINS-1:0] check_mask_reg;
   reg [XCHK_PIN_WIDTH-1:0] check_pin_reg;
   reg check_valid_reg;
+  reg [COOLDOWN_WIDTH-1:0] cooldown_reg;
 
   always @(posedge clk_sys) begin
     if (rst_sys) begin
@@ -60,7 +66,13 @@ module vox_xchk_selftest #(
       check_mask_reg   <= {N_PINS{1'b0}};
       check_pin_reg    <= {XCHK_PIN_WIDTH{1'b0}};
       check_valid_reg  <= 1'b0;
+      cooldown_reg     <= COOLDOWN_ZERO;
     end else begin
+      if (check_valid_reg) begin
+        cooldown_reg <= COOLDOWN_LOAD;
+      end else if (cooldown_reg != COOLDOWN_ZERO) begin
+        cooldown_reg <= cooldown_reg - COOLDOWN_ONE;
+      end
       inject_mask_reg  <= start_mask;
       inject_pin_reg   <= selftest_pin;
       inject_valid_reg <= selftest_start;
@@ -70,8 +82,11 @@ module vox_xchk_selftest #(
     end
   end
 
+  // Busy from the start edge to SELFTEST_COOLDOWN edges after the check
+  // edge; from flops only. cfg_ctrl refuses a SELFTEST while busy.
+  assign selftest_busy = inject_valid_reg || check_valid_reg || (cooldown_reg != COOLDOWN_ZERO);
   assign inject_mask = inject_mask_reg;
-  assign check_mask  = check_mask_reg;
+  assign check_mask = check_mask_reg;
 
   // ------------------------------------------------------------ check
   // The flags are the stage-1 flops of the injected compare. A check with

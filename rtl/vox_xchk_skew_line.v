@@ -15,10 +15,12 @@ module vox_xchk_skew_line #(
     output wire              a_valid
 );
 
+  `include "vox_xchk_defs.vh"
+
   // The tap vectors rely on this range; the top level checks it too, this
   // keeps the unit safe when instanced alone.
   generate
-    if (SKEW < 0 || SKEW > 7) begin : g_bad_skew
+    if (SKEW < 0 || SKEW > XCHK_MAX_SKEW) begin : g_bad_skew
       vox_xchk_param_error_skew_must_be_0_to_7 u_param_error ();
     end
   endgenerate

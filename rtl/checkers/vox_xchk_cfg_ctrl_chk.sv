@@ -16,6 +16,8 @@ module vox_xchk_cfg_ctrl_chk #(
     input logic              s_cfg_ready,
     input logic [      31:0] s_cfg_data,
     input logic              fault,
+    input logic              force_safe,
+    input logic              selftest_busy,
     input logic [N_PINS-1:0] safe_o,
     input logic [N_PINS-1:0] safe_oe,
     input logic [       7:0] weight,
@@ -72,9 +74,16 @@ module vox_xchk_cfg_ctrl_chk #(
   // One-expression form for the formal flow.
   a_commit_only_unlocked :
   assert property (@(posedge clk_sys) disable iff (rst_sys)
-      commit_fire |-> !fault && !poison_reg && word_valid_reg &&
+      commit_fire |-> !fault && !force_safe && !poison_reg && word_valid_reg &&
       word_reg[CFG_INDEX_MSB:CFG_INDEX_LSB] == CFG_COMMIT)
-  else $error("cfg_ctrl: commit with fault=%0b poison=%0b", fault, poison_reg);
+  else
+    $error(
+        "cfg_ctrl: commit with fault=%0b force_safe=%0b poison=%0b", fault, force_safe, poison_reg
+    );
+
+  a_no_selftest_while_busy :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) selftest_busy |-> !selftest_start)
+  else $error("cfg_ctrl: SELFTEST started while the self-test is busy");
 
   a_active_legal :
   assert property (@(posedge clk_sys) disable iff (rst_sys)

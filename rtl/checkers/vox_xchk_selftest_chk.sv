@@ -1,5 +1,5 @@
 // Bound checker for vox_xchk_selftest: one injected pin at a time, decoded
-// from the started pin; the check one edge after the injection; pass exactly
+// from the started pin, at most one injection a SELFTEST_PERIOD; the check one edge after the injection; pass exactly
 // when only the injected pin is flagged on o and oe; result records.
 
 module vox_xchk_selftest_chk #(
@@ -14,6 +14,7 @@ module vox_xchk_selftest_chk #(
     input logic [N_PINS-1:0] inject_mask,
     input logic [N_PINS-1:0] check_mask,
     input logic              selftest_fail,
+    input logic              selftest_busy,
     input logic              m_rec_valid,
     input logic              m_rec_ready,
     input logic [      31:0] m_rec_data,
@@ -28,6 +29,25 @@ module vox_xchk_selftest_chk #(
   wire exact = ((diff_o & check_mask) == check_mask) && ((diff_oe & check_mask) == check_mask) &&
       (((diff_o | diff_oe) & ~check_mask) == '0) && (check_mask != '0);
   wire [3:0] rec_type = m_rec_data[EVT_TYPE_MSB:EVT_TYPE_LSB];
+
+  // Self-test rate: no start while busy, and so at most one injected
+  // compare in every SELFTEST_PERIOD edges.
+  int unsigned since_inject = SELFTEST_PERIOD;
+
+  always @(posedge clk_sys) begin
+    if (rst_sys) since_inject <= SELFTEST_PERIOD;
+    else if (inject_mask != '0) since_inject <= 1;
+    else if (since_inject < SELFTEST_PERIOD) since_inject <= since_inject + 1;
+  end
+
+  a_no_start_while_busy :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) selftest_busy |-> !selftest_start)
+  else $error("selftest: started while a self-test runs or cools down");
+
+  a_inject_rate :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      inject_mask != '0 |-> since_inject >= SELFTEST_PERIOD)
+  else $error("selftest: injected %0d edges after the previous injection", since_inject);
 
   a_start_pin_exists :
   assert property (@(posedge clk_sys) disable iff (rst_sys)

@@ -1,0 +1,311 @@
+// Cycle reference model of the whole vox_xchk block, written from its
+// specification: skew line and its valid line, comparator and output
+// precedence, stage-1 flops, leaky-bucket counter and fault latch, self-test
+// injection and check, record slots with lost flags, the fixed-priority
+// record register and the config rules (xchk_cfg_model). One call of
+// edge_step is one clk_sys edge; pins are held in 256-bit vectors.
+
+package xchk_model_pkg;
+  import xchk_cfg_model_pkg::*;
+
+  localparam int COUNT_MAX = 65535;
+  localparam int HIST = 8;
+  localparam bit [3:0] REC_MISMATCH = 4'd1;
+  localparam bit [3:0] REC_FAULT = 4'd2;
+  localparam bit [3:0] REC_ST_PASS = 4'd3;
+  localparam bit [3:0] REC_ST_FAIL = 4'd4;
+  localparam int SRC_BUCKET = 0;
+  localparam int SRC_SELFTEST = 1;
+  localparam int SRC_CFG = 2;
+  localparam int NUM_SRC = 3;
+
+  typedef bit [MAX_PINS-1:0] pins_t;
+
+  function automatic int rec_source(bit [31:0] rec);
+    case (rec[31:28])
+      REC_MISMATCH, REC_FAULT: return SRC_BUCKET;
+      REC_ST_PASS, REC_ST_FAIL: return SRC_SELFTEST;
+      default: return SRC_CFG;
+    endcase
+  endfunction
+
+  class xchk_model;
+    int n_pins, skew;
+    pins_t mask;
+    pins_t reset_o, reset_oe;
+    xchk_cfg_model cfg;
+    // Skew line: A by edge number, edges since the last rst_sys edge.
+    pins_t hist_o[HIST], hist_oe[HIST];
+    int edge_num;
+    int since_rst;
+    // Output flops, fault latch, counter.
+    pins_t out_o, out_oe;
+    bit fault;
+    bit [1:0] cause;
+    int count;
+    // Stage-1 flops.
+    bit st1_mis;
+    pins_t st1_do, st1_doe, st1_bo, st1_boe;
+    // Self-test masks (one-hot or zero; -1 = none).
+    int inject_pin, check_pin;
+    int busy_left;  // edges ahead at which a SELFTEST is refused as busy
+    // Record slots and lost flags.
+    bit mis_v, flt_v, st_v, lost_b, lost_s;
+    bit [31:0] mis_d, flt_d, st_d;
+    bit evt_v;
+    bit [31:0] evt_d;
+    // What the last edge did (for the tests' measurements).
+    bit e_valid;
+    pins_t e_disagree;  // disagreeing pins of a valid compare, injected pin left out
+    int e_inject;
+    bit e_force;
+    bit e_latch;
+    bit e_limit_hit, e_st_fail;
+    bit e_st_check;
+    pins_t e_safe_o, e_safe_oe;
+    bit [31:0] made[$];  // records made at this edge, in age order
+    int drops[NUM_SRC];
+    int made_count[NUM_SRC];
+
+    function new(int n, int s, pins_t rso, pins_t rsoe, int rw, int rl);
+      n_pins = n;
+      skew   = s;
+      mask   = '0;
+      for (int p = 0; p < n; p++) mask[p] = 1'b1;
+      reset_o = rso;
+      reset_oe = rsoe;
+      cfg = new(n, rso, rsoe, rw, rl);
+      edge_num = 0;
+      since_rst = 0;
+      do_reset();
+    endfunction
+
+    function void do_reset();
+      cfg.reset();
+      out_o = reset_o;
+      out_oe = reset_oe;
+      fault = 1'b0;
+      cause = '0;
+      count = 0;
+      st1_mis = 1'b0;
+      st1_do = '0;
+      st1_doe = '0;
+      st1_bo = '0;
+      st1_boe = '0;
+      inject_pin = -1;
+      check_pin = -1;
+      busy_left = 0;
+      mis_v = 1'b0;
+      flt_v = 1'b0;
+      st_v = 1'b0;
+      lost_b = 1'b0;
+      lost_s = 1'b0;
+      evt_v = 1'b0;
+      evt_d = '0;
+      since_rst = 0;
+    endfunction
+
+    function bit ready();
+      return cfg.ready(busy_left > 0);
+    endfunction
+
+    function int lowest(pins_t v);
+      for (int p = 0; p < n_pins; p++) if (v[p]) return p;
+      return -1;
+    endfunction
+
+    // The self-test check of the present stage-1 flags.
+    function bit check_pass();
+      pins_t others = (st1_do | st1_doe) & mask;
+      others[check_pin] = 1'b0;
+      return st1_do[check_pin] && st1_doe[check_pin] && others == '0;
+    endfunction
+
+    function void edge_step(bit rst, pins_t a_o, pins_t a_oe, pins_t b_o, pins_t b_oe, bit s_valid,
+                            bit [31:0] s_data, bit m_ready);
+      pins_t a_do, a_doe, view_o, view_oe, x_o, x_oe, dis, inj, flagged;
+      int c_new, src, pin, k;
+      bit valid, limit_hit, st_fail, latch, force_safe, pending, pass, st_start, more;
+      bit [19:0] value;
+      bit [31:0] rec;
+      int st_pin;
+      bit had_cfg_rec, busy;
+      bit [1:0] new_cause;
+      made.delete();
+      hist_o[edge_num%HIST] = a_o & mask;
+      hist_oe[edge_num%HIST] = a_oe & mask;
+      a_do = hist_o[(edge_num+HIST-skew)%HIST];
+      a_doe = hist_oe[(edge_num+HIST-skew)%HIST];
+      edge_num++;
+      e_valid = 1'b0;
+      e_disagree = '0;
+      e_inject = -1;
+      e_force = 1'b0;
+      e_latch = 1'b0;
+      e_limit_hit = 1'b0;
+      e_st_fail = 1'b0;
+      e_st_check = 1'b0;
+      e_safe_o = cfg.act_o;
+      e_safe_oe = cfg.act_oe;
+      if (rst) begin
+        do_reset();
+        return;
+      end
+      // Compare at this edge.
+      valid = since_rst >= skew;
+      inj   = '0;
+      if (inject_pin >= 0) inj[inject_pin] = 1'b1;
+      view_o = (a_do & ~inj) | (~b_o & inj);
+      view_oe = (a_doe & ~inj) | (~b_oe & inj);
+      x_o = (view_o ^ b_o) & mask;
+      x_oe = (view_oe ^ b_oe) & mask;
+      dis = x_o | x_oe;
+      // Counter and latch act on the stage-1 flops of the previous compare.
+      if (st1_mis) c_new = (count + cfg.act_w > COUNT_MAX) ? COUNT_MAX : count + cfg.act_w;
+      else c_new = (count == 0) ? 0 : count - 1;
+      limit_hit = c_new >= cfg.act_l;
+      st_fail = 1'b0;
+      pass = 1'b0;
+      if (check_pin >= 0) begin
+        pass = check_pass();
+        st_fail = !pass;
+      end
+      latch = !fault && (limit_hit || st_fail);
+      force_safe = fault || latch;
+      e_valid = valid;
+      e_disagree = valid ? (dis & ~inj) : '0;
+      e_inject = inject_pin;
+      e_force = force_safe;
+      e_latch = latch;
+      e_limit_hit = limit_hit;
+      e_st_fail = st_fail;
+      e_st_check = check_pin >= 0;
+      // Output flops.
+      for (int p = 0; p < n_pins; p++) begin
+        if (force_safe || (!inj[p] && (!valid || dis[p]))) begin
+          out_o[p]  = cfg.act_o[p];
+          out_oe[p] = cfg.act_oe[p];
+        end else if (!inj[p]) begin
+          out_o[p]  = b_o[p];
+          out_oe[p] = b_oe[p];
+        end
+      end
+      // Record register: take from the highest-priority full source.
+      src = -1;
+      if (!evt_v || m_ready) begin
+        if (mis_v || flt_v) src = SRC_BUCKET;
+        else if (st_v) src = SRC_SELFTEST;
+        else if (cfg.rec_valid) src = SRC_CFG;
+      end
+      if (src >= 0) begin
+        evt_v = 1'b1;
+        case (src)
+          SRC_BUCKET: begin
+            evt_d = mis_v ? mis_d : flt_d;
+            if (mis_v) mis_v = 1'b0;
+            else flt_v = 1'b0;
+          end
+          SRC_SELFTEST: begin
+            evt_d = st_d;
+            st_v  = 1'b0;
+          end
+          default: evt_d = cfg.rec_data;
+        endcase
+      end else if (m_ready) evt_v = 1'b0;
+      // Bucket records: MISMATCH (the older) then FAULT.
+      pending = lost_b;
+      if (st1_mis && count == 0 && !fault) begin
+        flagged = (st1_do | st1_doe) & mask;
+        if (check_pin >= 0) flagged[check_pin] = 1'b0;
+        pin  = lowest(flagged);
+        more = 1'b0;
+        for (int p = pin + 1; p < n_pins; p++) if (flagged[p]) more = 1'b1;
+        value = '0;
+        value[0] = st1_do[pin];
+        value[1] = st1_doe[pin];
+        value[2] = st1_bo[pin] ^ st1_do[pin];
+        value[3] = st1_boe[pin] ^ st1_doe[pin];
+        value[4] = st1_bo[pin];
+        value[5] = st1_boe[pin];
+        value[6] = more;
+        value[15:8] = 8'(pin);
+        rec = {REC_MISMATCH, 1'b0, 7'(pin), value};
+        made.push_back(rec);
+        made_count[SRC_BUCKET]++;
+        if (!mis_v) begin
+          mis_v = 1'b1;
+          mis_d = rec;
+          mis_d[27] = pending;
+          pending = 1'b0;
+        end else begin
+          pending = 1'b1;
+          drops[SRC_BUCKET]++;
+        end
+      end
+      if (latch) begin
+        new_cause = {st_fail, limit_hit};
+        rec = {REC_FAULT, 1'b0, 5'd0, new_cause, 4'd0, 16'(c_new)};
+        made.push_back(rec);
+        made_count[SRC_BUCKET]++;
+        if (flt_v) $display("FAIL model: FAULT slot full at a latch");
+        flt_v = 1'b1;
+        flt_d = rec;
+        flt_d[27] = pending;
+        pending = 1'b0;
+      end
+      lost_b = pending;
+      // Self-test record at the check edge.
+      if (check_pin >= 0) begin
+        k = check_pin;
+        flagged = (st1_do | st1_doe) & mask;
+        flagged[k] = 1'b0;
+        value = '0;
+        value[0] = st1_do[k];
+        value[1] = st1_doe[k];
+        value[2] = flagged != '0;
+        value[15:8] = 8'(k);
+        rec = {pass ? REC_ST_PASS : REC_ST_FAIL, 1'b0, 7'(k), value};
+        made.push_back(rec);
+        made_count[SRC_SELFTEST]++;
+        if (!st_v) begin
+          st_v = 1'b1;
+          st_d = rec;
+          st_d[27] = lost_s;
+          lost_s = 1'b0;
+        end else begin
+          lost_s = 1'b1;
+          drops[SRC_SELFTEST]++;
+        end
+      end
+      // Config: the start comes from the input register before this edge.
+      busy = busy_left > 0;
+      st_start = cfg.selftest_start(busy);
+      st_pin = cfg.selftest_pin();
+      had_cfg_rec = cfg.rec_valid && src != SRC_CFG;
+      cfg.edge_step(1'b0, s_valid, s_data, src == SRC_CFG, fault, force_safe, cause, count, busy);
+      if (busy_left > 0) busy_left--;
+      if (st_start) busy_left = SELFTEST_BUSY_EDGES;
+      if (cfg.rec_valid && !had_cfg_rec) begin
+        made.push_back(cfg.rec_data);
+        made_count[SRC_CFG]++;
+      end
+      // Self-test masks.
+      check_pin = inject_pin;
+      inject_pin = st_start ? st_pin : -1;
+      // Stage-1 flops.
+      st1_mis = valid && ((dis & ~inj) != '0);
+      st1_do = valid ? x_o : (x_o & inj);
+      st1_doe = valid ? x_oe : (x_oe & inj);
+      st1_bo = b_o & mask;
+      st1_boe = b_oe & mask;
+      // Counter and latch.
+      count = c_new;
+      if (latch) begin
+        fault = 1'b1;
+        cause = new_cause;
+      end
+      if (since_rst < HIST) since_rst++;
+    endfunction
+  endclass
+
+endpackage
