@@ -13,7 +13,8 @@ The decision lives in the reference domain. clk_ref cuts time into windows;
 clk_sys counts its own cycles between window boundaries and returns each count
 as one bundle through a request/acknowledge handshake; the reference domain
 judges the count against two limits and times out a count that does not come.
-``fault`` is a clk_ref flop, sticky, and works with clk_sys stopped.
+``fault`` is a clk_ref flop, sticky, fail-safe (1 from rst_ref until a judged
+in-range window and an accepted CLEAR), and works with clk_sys stopped.
 
 .. contents::
    :local:
@@ -28,11 +29,11 @@ Block diagram
                                                  |
    +-------------------------------+             |
    | verdict                       | boundary    |    +-------------+
-   |  window counter --------------|--toggle=====|===>| counter     |
+   |  window counter --------------|--index======|===>| counter     |
    |  timeout counter              |             |    |  cycle count|
    |  verdict FSM, fault ----------|--> fault    |    |  snapshot   |
    |  settings (active, judged)    |             |    +------+------+
-   |                               |<==count bundle (bundle_sync)==+ 22 bits
+   |                               |<==count bundle (bundle_sync)==+ 23 bits
    |                               |<==command bundle (bundle_sync)==+ 58 bits
    |                               |             |                 |
    |  records -> FIFO write        |--fault, in_range, stale=======|==> cfg_ctrl <== s_cfg
@@ -60,7 +61,7 @@ clk_ref            in    1      clk_ref   reference clock (independent oscillato
 rst_ref            in    1      clk_ref   synchronous, active high, held >= 4 clk_ref cycles
 clk_sys            in    1      clk_sys   monitored clock
 rst_sys            in    1      clk_sys   synchronous, active high, held >= 4 clk_sys cycles
-fault              out   1      clk_ref   0 (rst_ref); the safety output: flop, sticky
+fault              out   1      clk_ref   1 (rst_ref); the safety output: flop, sticky
 fault_sys          out   1      clk_sys   ``fault`` through a 2-flop synchronizer (not reset)
 s_cfg_valid        in    1      clk_sys   config word valid
 s_cfg_ready        out   1      clk_sys   0 from the first edge that samples rst_sys to one
@@ -117,13 +118,19 @@ Window generator (clk_ref). A down-counter is loaded with ``W - 1`` (W the
 active WINDOW) under rst_ref and at every *boundary edge*, the clk_ref edge
 at which it reads 0. The first boundary edge is the W-th edge after the last
 edge that samples rst_ref; later ones follow every W edges (W as active when
-the window started). At a boundary edge the *boundary toggle* flop inverts.
-Window *k* is the W clk_ref cycles that end at boundary edge B_k.
+the window started). At a boundary edge the 2-bit *window index* flops step
+to the next Gray code (00, 01, 11, 10, 00, ...); rst_ref loads 00. Window
+*k* is the W clk_ref cycles that end at boundary edge B_k; its index is the
+value after B_k.
 
-Counter (clk_sys). The toggle enters clk_sys through a ``vox_sync_bit``
-(2 flops, not reset) and a change detector (one more flop that follows the
-synchronizer on every edge, rst_sys included). A change is a *boundary pulse*,
-one cycle long. A 20-bit cycle counter is loaded with 1 at the edge that ends a
+Counter (clk_sys). Each index bit enters clk_sys through its own
+``vox_sync_bit`` (2 flops, not reset); since one bit changes per boundary and
+boundaries are at least 16 clk_ref cycles apart, the two synchronizers give
+either the old or the new index, never a mix. A change detector (2 more flops
+that follow the synchronizers on every edge, rst_sys included) compares the
+synchronized index with its value at the previous edge. A change is a
+*boundary pulse*, one cycle long; it is a *single step* if the new index is
+the Gray successor of the previous one. A 20-bit cycle counter is loaded with 1 at the edge that ends a
 pulse cycle and otherwise counts up, saturating at COUNT_MAX, so during the
 pulse cycle of boundary k it holds ``c_k = S_k - S_(k-1)``, the clk_sys edges
 between the two synchronizer changes. At the edge that ends the pulse cycle the
@@ -131,11 +138,12 @@ snapshot slot takes the *count word* if the slot is empty or is being emptied
 at that edge; else the count is dropped and the reference domain times it out:
 
 ========  ===================================================================
-bits      count word (22 bits, count bundle)
+bits      count word (23 bits, count bundle)
 ========  ===================================================================
 [19:0]    c_k, saturating at COUNT_MAX
-[20]      parity: the synchronized toggle value after this boundary
-[21]      complete: a boundary pulse was seen since rst_sys before this one
+[21:20]   window index: the synchronized index after this boundary
+[22]      complete: a boundary pulse was seen since rst_sys before this one,
+          and this pulse is a single step (no boundary was missed)
 ========  ===================================================================
 
 The slot offers the word to the count bundle; the bundle takes it on the
@@ -146,7 +154,7 @@ slot takes the word.
 Error bounds. Let E be the expected count (window length over the clk_sys
 period, not necessarily whole). The clk_sys edges between two boundary edges
 number floor(E) or ceil(E), exactly E if E is whole. Each synchronizer change
-comes one or two edges after its boundary (late capture when the toggle moves
+comes one or two edges after its boundary (late capture when the index moves
 inside a setup window, or metastability resolving the old way), which adds
 -1, 0 or +1. So
 
@@ -166,27 +174,49 @@ No aliasing. The count is made in clk_sys by a binary counter of clk_sys's own
 edges; no clk_sys-derived signal is sampled by clk_ref. A clk_sys that is far
 too fast gives a large count, saturating at COUNT_MAX > HIGH, never a wrapped
 small one; HIGH_LIMIT <= 2^20 - 2 makes a saturated count a HIGH verdict. Only
-the boundary toggle is sampled, and it changes once per window (at least
-RESP_TIMEOUT + 8 = 16 clk_ref cycles), so any clk_sys fast enough to run the
-logic sees every change. A clk_sys too slow to answer within RESP_TIMEOUT (see
-`Latency budget`_) is reported as LOSS. A clk_sys so slow that it misses toggle
-changes answers late or not at all (LOSS) and any count it does return is
-tiny (LOW): it can never read as in range.
+the window index is sampled, and it steps once per window (at least
+RESP_TIMEOUT + 8 = 16 clk_ref cycles). A clk_sys too slow to answer within
+RESP_TIMEOUT (see `Latency budget`_) is reported as LOSS. A clk_sys so slow
+that it misses boundaries (two or more index steps between two of its
+synchronizer samples) must never have a count judged, at any frequency; two
+rules together guarantee it, with T_s the clk_sys period and W T_r the
+window:
+
+* *Step rule* (clk_sys). A pulse that is not a single step makes an
+  incomplete word, never judged. Two steps between samples need
+  T_s > W T_r / 2 (allowing one edge of synchronizer resolution); the 2-bit
+  index shows them as a change of 2 or 3 steps, which is not a single step,
+  unless the index moved 4 or more steps, which needs T_s > 2 W T_r less one
+  edge.
+* *Chain rule* (clk_ref). A count is judged only if the window before it was
+  answered too: a count word was accepted in the wait of the previous
+  boundary. Two words accepted at consecutive boundaries come at most
+  W + RESP_TIMEOUT < 2 W clk_ref cycles apart, while two count words of one
+  clk_sys need about 3 of its edges between their sends (the bundle's
+  acknowledge has to cross back through a 2-flop synchronizer before the
+  next send), so about 3 T_s. A clk_sys with T_s > 2 W T_r / 3, which
+  includes every clk_sys that can move the index by 4 or more steps unseen,
+  can never have a count judged.
+
+Every clk_sys that misses a boundary is therefore caught by at least one
+rule: its windows time out (LOSS) or its counts are not judged, and the
+in-range flag that allows CLEAR is never set by such a count. A clk_sys that
+misses no boundary counts every window within the error bounds above.
 
 Response matching. The reference domain accepts a count word only in WAIT
-(after a boundary, before the timeout) and only if its parity equals the
-current toggle; any other word is acknowledged and discarded. A count word is
-*judged* only if it is complete and its window began after rst_ref (the
-window that ends at the first boundary after rst_ref started before it, and is
-never judged). A count word that is accepted but not judged ends the wait
-without a verdict.
+(after a boundary, before the timeout) and only if its window index equals
+the current index; any other word is acknowledged and discarded. A count
+word is *judged* only if it is complete, its window began after rst_ref (the
+window that ends at the first boundary after rst_ref started before it, and
+is never judged) and the previous window was answered (chain rule). After
+rst_ref, after a LOSS and after a count dropped at the snapshot slot, the
+next window's count is therefore not judged; the one after it is. A count
+word that is accepted but not judged ends the wait without a verdict.
 
-Limit: a clk_sys that stops in the one cycle between the snapshot slot and the
-bundle leaves its word in the slot; when clk_sys resumes the word is sent, and
-if its parity matches the window then awaited it is judged as that window's
-count. It is a true count of an earlier whole window, and the stop's LOSS has
-already set ``fault``, but a CLEAR may then be accepted one window before a
-fresh count would allow it.
+A clk_sys that stops in the one cycle between the snapshot slot and the
+bundle leaves its word in the slot; when clk_sys resumes the word is sent.
+The stop timed out at least the window before the one whose wait may accept
+that word, so the chain rule keeps it from being judged.
 
 Verdict FSM
 ===========
@@ -225,10 +255,12 @@ limits* are the LOW/HIGH pair that was active while the window ran):
 
 * INIT -> RUN, writing a RESTART record.
 * RUN: at a boundary edge -> WAIT, the timeout counter loads RT - 1, the
-  judged limits load the active pair, and a waiting COMMIT is applied (see
-  below). A CLEAR or SELFTEST command is taken in RUN only.
+  judged limits load the active pair, the chain flag takes the answered flag
+  (a count word was accepted in the previous boundary's wait) and the
+  answered flag clears, and a waiting COMMIT is applied (see below). A CLEAR
+  or SELFTEST command is taken in RUN only.
 * WAIT, at edge B + i (i = 1 .. RT): an acceptable count word present in the
-  cycle before the edge is taken; if it is judged the count is registered and
+  cycle before the edge is taken and sets the answered flag; if it is judged the count is registered and
   the FSM goes to JUDGE, else to RUN. If none is taken and the timeout counter
   reads 0 (edge B + RT), the FSM goes to RUN with a LOSS verdict: ``fault``
   <- 1, LOSS record, in-range flag <- 0.
@@ -241,14 +273,19 @@ limits* are the LOW/HIGH pair that was active while the window ran):
   true; a SELFTEST record carries both; a fail sets ``fault`` and clears the
   in-range flag. Disarms; next RUN.
 
-The boundary toggle, the window counter and the FSM never stop while rst_ref
+The window index, the window counter and the FSM never stop while rst_ref
 is low: a boundary always finds the FSM in RUN (WINDOW >= RESP_TIMEOUT + 8).
 A state code of 5 to 7 (an upset) sets ``fault``, clears the in-range flag and
 returns to RUN.
 
 ``fault`` rises at the edge of a LOSS, LOW or HIGH verdict, a failed
-self-test or an illegal state and stays high; only an accepted CLEAR and rst_ref lower it.
-Nothing in clk_sys can lower it except through CLEAR.
+self-test or an illegal state and stays high. rst_ref sets it (fail-safe: a
+stuck or pulsed rst_ref never shows "no fault"). Only an accepted CLEAR
+lowers it, and CLEAR is accepted only while the in-range flag is set, which
+rst_ref clears and only a judged in-range window sets. So ``fault`` is 0
+only after a judged in-range window and an accepted CLEAR since the last
+rst_ref, and software must CLEAR once after every rst_ref (at power-up
+too). Nothing in clk_sys can lower it except through CLEAR.
 
 Out-of-range windows give a record each, as long as they last; in-range
 windows give none.
@@ -276,7 +313,13 @@ true; the record's tag shows each, so software can check both comparators.
 
 Covered: both magnitude comparators and their operand path from the judged
 limits and the registered count, the verdict decode, the fault set path of a
-failed self-test, and the record path to m_evt. Not covered: the clk_sys cycle
+failed self-test, and the record path to m_evt. That the self-test exercises
+the very gates that judge relies on the comparators being one instance of
+``vox_fmon_limit_compare`` (the swap multiplexer sits in front of it) whose
+hierarchy synthesis keeps: without keep_hierarchy on that module, synthesis
+may legally build the swapped and unswapped comparisons as separate gates,
+and the self-test would then test gates that do not judge. See `Integration
+requirements`_. Not covered: the clk_sys cycle
 counter and its snapshot, the synchronizers and the bundle crossings, the
 window and timeout counters (LOSS), the ``fault`` flop's clear path and the
 ``fault``/``fault_sys`` outputs themselves (a passing self-test does not touch
@@ -288,11 +331,15 @@ Settings and COMMIT
 The reference domain holds the *active* set (LOW, HIGH, WINDOW) and the
 judged limits. A COMMIT (or resync, see `Resets`_) command waits in the command
 bundle until the next boundary edge in RUN; there the active set takes the
-bundle's set whole, the window that starts at that edge runs with the new
+bundle's set whole if the set keeps the settings rules (1 <= LOW < HIGH <=
+2^20 - 2, RESP_TIMEOUT + 8 <= WINDOW <= WINDOW_MAX), the window that starts at that edge runs with the new
 WINDOW, and it is judged with the new limits. The window that ends at that
 edge is judged with the old limits (the judged limits load the old active
 pair at the same edge). No window is judged by a mix. The same edge
-acknowledges the bundle and clears the *settings stale* flag.
+acknowledges the bundle and clears the *settings stale* flag. A set that
+breaks the rules (cfg_ctrl never sends one; only an upset or a power-up
+word could) is acknowledged and ignored: the active set and the stale flag
+stay as they are, so cfg_ctrl resends its own set as a resync.
 
 Configuration (s_cfg)
 =====================
@@ -386,8 +433,11 @@ A word is taken into the input register on its handshake (edge *h*) and
 applied at the first edge h + n (n >= 1) at which it can be: a word that makes
 a record needs the record register free and no COMMIT record being made in
 that cycle; a COMMIT, CLEAR or SELFTEST needs the command bundle idle, no
-resync pending and no earlier COMMIT still waiting for its record (a COMMIT
-holds the channel until its record is made). ``s_cfg_ready = accept_enable and (input empty or the
+resync due (settings stale and none in flight) or pending, and no earlier
+COMMIT still waiting for its record (a COMMIT holds the channel until its
+record is made). A due resync goes before any user command, so a stream of
+commands cannot delay it beyond the command in flight; a user command is
+offered to the bundle only in a cycle the bundle takes it. ``s_cfg_ready = accept_enable and (input empty or the
 input word applies in this cycle)``, from flops only. Writes, DISCARD and
 READs therefore flow one word a cycle while no record waits; a command waits
 in the input register while an earlier command is in flight (a COMMIT stays
@@ -436,11 +486,13 @@ Bundle handshake (vox_bundle_sync)
 ==================================
 
 A common wrapper that moves a WIDTH-bit bundle from a source clock to a
-destination clock as one unit; used for the count (clk_sys -> clk_ref, 22
+destination clock as one unit; used for the count (clk_sys -> clk_ref, 23
 bits) and the commands (clk_sys -> clk_ref, 58 bits). Two-phase:
 
-* Source: on ``s_valid and s_ready`` the data register takes ``s_data`` and
-  the request flop inverts. ``pending = request xor synchronized
+* Source: on ``s_valid and s_ready and not src_rst`` (a *send*) the data
+  register takes ``s_data`` and the request flop inverts. The send is gated
+  by src_rst itself because ``accept_enable`` holds its power-up value until
+  the first edge that samples src_rst: no word is sent at that edge. ``pending = request xor synchronized
   acknowledge``; ``s_ready = accept_enable and not pending``. The data
   register changes only on a handshake, so it is stable while pending.
 * Destination: the request enters through a ``vox_sync_bit``. ``m_valid =
@@ -477,8 +529,9 @@ Clock-domain crossings
 ======================  ================  =====================================================
 signal                  from -> to        how
 ======================  ================  =====================================================
-boundary toggle         clk_ref->clk_sys  vox_sync_bit, change detect in the counter
-count word (22)         clk_sys->clk_ref  vox_bundle_sync: request and acknowledge through
+window index (2, Gray)  clk_ref->clk_sys  vox_sync_bit per bit, one bit changes per boundary;
+                                          change detect in the counter
+count word (23)         clk_sys->clk_ref  vox_bundle_sync: request and acknowledge through
                                           vox_sync_bit, data held until acknowledged
 command word (58)       clk_sys->clk_ref  vox_bundle_sync, as above
 fault                   clk_ref->clk_sys  vox_sync_bit level (fault_sys, STATUS)
@@ -498,10 +551,11 @@ Resets
 =====================  =========================  ============================================
 reset                  while the other runs       effect
 =====================  =========================  ============================================
-rst_ref                clk_sys runs on            verdict: INIT, ``fault`` 0, in-range 0, lost
+rst_ref                clk_sys runs on            verdict: INIT, ``fault`` 1, in-range 0, lost
                                                   flag 0, self-test disarmed, settings stale 1,
                                                   active and judged sets = parameters, window
-                                                  counter W - 1, toggle 0. Both bundle
+                                                  counter W - 1, index 00, answered and chain
+                                                  flags 0. Both bundle
                                                   destinations acknowledge and discard. The
                                                   record FIFO is not touched (its records wait).
                                                   RESTART record on release.
@@ -516,15 +570,19 @@ rst_sys                clk_ref runs on            counter (cycle count 1, snapsh
 
 Consequences, each intended:
 
-* rst_ref may invert the toggle (from 1 to 0): the counter sees one more
-  boundary; its count word arrives outside WAIT and is discarded, and the
-  window ending at the first boundary after release is never judged anyway.
-  A stopped clk_sys is still caught at that first boundary's timeout.
+* rst_ref may move the index to 00 by any number of steps: the counter sees
+  one more boundary (a single step or not); its count word arrives outside
+  WAIT or with another index and is discarded, and the windows ending at the
+  first two boundaries after release are never judged anyway (partial, then
+  chain rule). A stopped clk_sys is still caught at the first boundary's
+  timeout. ``fault`` is 1 from rst_ref until software's CLEAR after the first
+  judged in-range window, the third window after release at the earliest.
 * After rst_ref alone the reference domain judges with the parameter set
   while cfg_ctrl holds the committed set; the settings stale level makes
   cfg_ctrl resend its active set (a *resync*, no record), applied at a
   boundary like a COMMIT. A resync may be sent twice (the stale level and
   the acknowledge cross separately); the second applies the same set again.
+  User commands wait while a resync is due.
   A COMMIT, CLEAR or SELFTEST taken by the destination during rst_ref is
   discarded: the COMMIT's set still arrives through the resync; a discarded
   CLEAR or SELFTEST gives no record, and RESTART tells software to repeat it.
@@ -535,8 +593,12 @@ Consequences, each intended:
   than the timeout gives LOSS: a clk_sys domain held in reset cannot vouch for
   its clock. The first count word after rst_sys is not complete and is not
   judged.
-* clk_sys stopped with rst_sys asserted keeps the FIFO write side in reset:
-  records are dropped without lost; ``fault`` still works.
+* Once clk_sys has sampled rst_sys (at least two clk_sys edges with rst_sys
+  high), the FIFO write side stays in reset while rst_sys is held, even with
+  clk_sys stopped: records are dropped without lost; ``fault`` still works.
+  Before clk_sys's first edge the registered rst_sys that feeds the write
+  side's reset synchronizer holds its power-up value, so the write side may
+  run or be in reset until clk_sys starts; ``fault`` works either way.
 
 Synchronizer flops are not reset.
 
@@ -550,7 +612,7 @@ of its clock):
 ======================  =============================================================
 edge                    what happens
 ======================  =============================================================
-B (clk_ref)             toggle inverts
+B (clk_ref)             window index steps
 e1 (clk_sys)            first clk_sys edge after B: synchronizer flop 1 samples
 S = e1+1 or e1+2        synchronizer output changes: boundary pulse during [S, S+1)
 S + 1                   snapshot slot <- count word; cycle counter <- 1
@@ -609,7 +671,11 @@ Integration requirements
   clk_sys is in range.
 * Software confirms every command by its record: COMMIT, CLEAR or CFG_ERROR 7,
   SELFTEST; a RESTART record means the reference domain restarted and pending
-  commands must be repeated.
+  commands must be repeated. ``fault`` is 1 after every rst_ref: software
+  sends CLEAR (repeating it while CFG_ERROR 7 comes back) once clk_sys runs.
+* Synthesis must keep the hierarchy of ``vox_fmon_limit_compare`` (as it
+  keeps the synchronizer wrappers'); the self-test's coverage of the judging
+  comparators depends on it (see `Self-test`_).
 
 Unit interfaces
 ===============
@@ -622,11 +688,14 @@ One module per file in ``rtl/``, prefix ``vox_fmon_``; shared constants in
 ===============  ========  ==========================================================================
 unit             domain    ports (beyond clocks and resets)
 ===============  ========  ==========================================================================
-verdict          clk_ref   params WINDOW, LOW_LIMIT, HIGH_LIMIT, RESP_TIMEOUT; s_count
-                           valid/ready/data[22]; s_cmd valid/ready/data[58]; in wr_full; out
-                           boundary_toggle, fault, in_range, settings_stale, m_wr_valid,
+verdict          clk_ref   params WINDOW, LOW_LIMIT, HIGH_LIMIT, RESP_TIMEOUT, SYS_PER_REF;
+                           s_count valid/ready/data[23]; s_cmd valid/ready/data[58]; in
+                           wr_full; out window_index[2], fault, in_range, settings_stale,
+                           m_wr_valid,
                            m_wr_data[32] (FIFO write, no ready)
-counter          clk_sys   in boundary_toggle (clk_ref level); m_count valid/ready/data[22];
+limit_compare    clk_ref   WIDTH; in count, limit_low, limit_high; out below, above (combinational,
+                           kept as its own hierarchy by synthesis)
+counter          clk_sys   in window_index[2] (clk_ref, Gray); m_count valid/ready/data[23];
                            out latest_count[20], latest_complete
 cfg_ctrl         clk_sys   params WINDOW, LOW_LIMIT, HIGH_LIMIT, RESP_TIMEOUT, SYS_PER_REF;
                            s_cfg valid/ready/data; m_cmd valid/ready/data[58]; in fault, in_range,
@@ -654,20 +723,25 @@ common ``vox_async_fifo_chk.sv``), compiled into every simulation with
 * valid/ready rules on s_cfg, m_evt and every internal stream (count word,
   command word, config records, FIFO read side);
 * bundle: no handshake and no change of the held word or the request while a
-  word is pending, one acknowledge per request, ``m_valid`` low in
-  destination reset and only while the source still holds the word;
+  word is pending, no send at an edge that samples the source reset, one
+  acknowledge per request, ``m_valid`` low in destination reset and only
+  while the source still holds the word;
 * verdict: legal FSM state, boundaries only in RUN, INIT for one cycle,
-  ``fault`` raised only by a verdict (or an illegal state) and lowered only by
-  an accepted CLEAR or rst_ref, a LOSS exactly RESP_TIMEOUT edges after its
-  boundary, counts taken only inside the timeout, the active set changed only
-  whole at a boundary and only to a legal set, judged limits equal to those
-  the window ran with, record types, lost marking, no write into a full FIFO;
+  ``fault`` set by rst_ref, raised only by a verdict (or an illegal state)
+  and lowered only by an accepted CLEAR, in-range flag low after rst_ref, a
+  count judged only with the chain rule met, a LOSS exactly RESP_TIMEOUT
+  edges after its boundary, counts taken only inside the timeout, the active
+  set changed only whole at a boundary and only to a legal set, an illegal
+  set ignored, judged limits equal to those the window ran with, record
+  types, lost marking, no write into a full FIFO;
 * counter: restart at 1 on a pulse, increment or saturate otherwise, the slot
-  word equal to the pulse cycle's count, slot held until taken;
+  word equal to the pulse cycle's count, complete only after a single index
+  step, slot held until taken;
 * cfg_ctrl: the active set always legal and changed only whole by a COMMIT,
   offered settings always legal, one command at a time, resync before user
   commands, the record register never overwritten, reset values;
 * record FIFO: the common ``vox_async_fifo`` checker (Gray pointers, no write
   when full, no read when empty);
 * top: rst_ref and rst_sys held at least 4 cycles, ``fault_sys`` equal to a
-  settled ``fault``, record types on m_evt, reset values.
+  settled ``fault``, ``fault`` high during rst_ref, record types on m_evt,
+  reset values.

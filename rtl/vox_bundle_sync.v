@@ -41,7 +41,10 @@ module vox_bundle_sync #(
 
   assign s_ready = accept_en_reg & ~pending;
 
-  wire send = s_valid & s_ready;
+  // Gated by the reset itself: accept_en_reg holds its power-up value until
+  // the first edge that samples src_rst, and a word sent then would carry
+  // the source's power-up state.
+  wire send = s_valid & s_ready & ~src_rst;
 
   always @(posedge src_clk) begin
     if (send) begin

@@ -65,7 +65,7 @@ module vox_fmon #(
   endgenerate
 
   // clk_ref-domain nets
-  wire boundary_toggle;
+  wire [WINDOW_INDEX_WIDTH-1:0] window_index;
   wire in_range;
   wire settings_stale;
   wire count_ref_valid;
@@ -98,29 +98,30 @@ module vox_fmon #(
       .WINDOW      (WINDOW),
       .LOW_LIMIT   (LOW_LIMIT),
       .HIGH_LIMIT  (HIGH_LIMIT),
-      .RESP_TIMEOUT(RESP_TIMEOUT)
+      .RESP_TIMEOUT(RESP_TIMEOUT),
+      .SYS_PER_REF (SYS_PER_REF)
   ) u_verdict (
-      .clk_ref        (clk_ref),
-      .rst_ref        (rst_ref),
-      .s_count_valid  (count_ref_valid),
-      .s_count_ready  (count_ref_ready),
-      .s_count_data   (count_ref_data),
-      .s_cmd_valid    (cmd_ref_valid),
-      .s_cmd_ready    (cmd_ref_ready),
-      .s_cmd_data     (cmd_ref_data),
-      .wr_full        (fifo_wr_full),
-      .boundary_toggle(boundary_toggle),
-      .fault          (fault),
-      .in_range       (in_range),
-      .settings_stale (settings_stale),
-      .m_wr_valid     (fifo_wr_valid),
-      .m_wr_data      (fifo_wr_data)
+      .clk_ref       (clk_ref),
+      .rst_ref       (rst_ref),
+      .s_count_valid (count_ref_valid),
+      .s_count_ready (count_ref_ready),
+      .s_count_data  (count_ref_data),
+      .s_cmd_valid   (cmd_ref_valid),
+      .s_cmd_ready   (cmd_ref_ready),
+      .s_cmd_data    (cmd_ref_data),
+      .wr_full       (fifo_wr_full),
+      .window_index  (window_index),
+      .fault         (fault),
+      .in_range      (in_range),
+      .settings_stale(settings_stale),
+      .m_wr_valid    (fifo_wr_valid),
+      .m_wr_data     (fifo_wr_data)
   );
 
   vox_fmon_counter u_counter (
       .clk_sys        (clk_sys),
       .rst_sys        (rst_sys),
-      .boundary_toggle(boundary_toggle),
+      .window_index   (window_index),
       .m_count_valid  (count_sys_valid),
       .m_count_ready  (count_sys_ready),
       .m_count_data   (count_sys_data),

@@ -189,11 +189,16 @@ module vox_fmon_cfg_ctrl #(
   end
 
   // ------------------------------------------------------------ command bundle
-  // One command at a time. A resync, once pending, is offered first and held
-  // until taken; a user command waits in the input register meanwhile. A
-  // COMMIT holds the channel until its record is made.
+  // One command at a time. A resync is due while the reference domain's
+  // settings are stale and none is in flight; a due resync goes before any
+  // user command, so a stream of commands cannot starve it. A user command
+  // is offered only in a cycle the bundle takes it, so it is never withdrawn
+  // when a resync falls due. A COMMIT holds the channel until its record is
+  // made.
+  wire resync_due = stale_synced && !resync_inflight_reg;
   wire resync_send = resync_pending_reg && m_cmd_ready;
-  wire user_cmd_valid = word_valid_reg && word_sends && !resync_pending_reg && !commit_inflight_reg;
+  wire user_cmd_valid = word_valid_reg && word_sends && !resync_pending_reg && !resync_due &&
+      !commit_inflight_reg && m_cmd_ready;
   wire user_send = user_cmd_valid && m_cmd_ready;
   wire commit_complete = commit_inflight_reg && m_cmd_ready && !rec_valid_reg;
 
@@ -204,10 +209,8 @@ module vox_fmon_cfg_ctrl #(
 
   // The reference domain asks again while its settings are stale; one more
   // resync than needed is harmless, it applies the same set. A request is
-  // raised only while the channel is idle and no user command is offered, so
-  // an offered word never changes before it is taken.
-  wire resync_request = stale_synced && !resync_pending_reg && !resync_inflight_reg &&
-      !commit_inflight_reg && m_cmd_ready && !user_cmd_valid;
+  // raised only while the channel is idle, when no user command is offered.
+  wire resync_request = resync_due && !resync_pending_reg && !commit_inflight_reg && m_cmd_ready;
 
   // A resync and a CLEAR or SELFTEST carry the active set; a COMMIT the
   // shadow.

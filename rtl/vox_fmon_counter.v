@@ -1,15 +1,15 @@
 // clk_sys cycle counter: counts clk_sys edges between successive window
-// boundaries seen through the boundary toggle's synchronizer, and offers each
-// count, with its boundary parity and a completeness flag, to the count
-// bundle through a one-word snapshot slot.
+// boundaries seen through the window index's synchronizers, and offers each
+// count, with its window index and a completeness flag, to the count bundle
+// through a one-word snapshot slot.
 
 module vox_fmon_counter (
     input  wire        clk_sys,
     input  wire        rst_sys,
-    input  wire        boundary_toggle,
+    input  wire [ 1:0] window_index,
     output wire        m_count_valid,
     input  wire        m_count_ready,
-    output wire [21:0] m_count_data,
+    output wire [22:0] m_count_data,
     output wire [19:0] latest_count,
     output wire        latest_complete
 );
@@ -20,26 +20,39 @@ module vox_fmon_counter (
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
 
   // ------------------------------------------------------------ boundary
-  wire toggle_synced;
+  // The index is Gray coded and moves one step per window, so one bit at a
+  // time changes and each bit's synchronizer yields either the old or the new
+  // index, never a mix.
+  wire [WINDOW_INDEX_WIDTH-1:0] index_synced;
 
-  vox_sync_bit #(
-      .STAGES(SYNC_STAGES)
-  ) u_toggle_sync (
-      .clk(clk_sys),
-      .d  (boundary_toggle),
-      .q  (toggle_synced)
-  );
+  genvar bit_index;
+  generate
+    for (
+        bit_index = 0; bit_index < WINDOW_INDEX_WIDTH; bit_index = bit_index + 1
+    ) begin : g_index_sync
+      vox_sync_bit #(
+          .STAGES(SYNC_STAGES)
+      ) u_index_sync (
+          .clk(clk_sys),
+          .d  (window_index[bit_index]),
+          .q  (index_synced[bit_index])
+      );
+    end
+  endgenerate
 
-  // Change detector. It follows the synchronizer on every edge, rst_sys
-  // included, so it holds the settled level at release and no false pulse
+  // Change detector. It follows the synchronizers on every edge, rst_sys
+  // included, so it holds the settled index at release and no false pulse
   // follows the release.
-  reg toggle_prev_reg;
+  reg [WINDOW_INDEX_WIDTH-1:0] index_prev_reg;
 
   always @(posedge clk_sys) begin
-    toggle_prev_reg <= toggle_synced;
+    index_prev_reg <= index_synced;
   end
 
-  wire boundary_pulse = toggle_synced ^ toggle_prev_reg;
+  wire boundary_pulse = (index_synced != index_prev_reg);
+  // A change of more than one Gray step means this clk_sys missed a
+  // boundary: the count spans more than one window and is never complete.
+  wire index_one_step = (index_synced == {index_prev_reg[0], ~index_prev_reg[1]});
 
   // ------------------------------------------------------------ count
   // In the pulse cycle the counter holds the clk_sys edges since the previous
@@ -47,7 +60,8 @@ module vox_fmon_counter (
   // saturates rather than wraps, so a clk_sys far too fast can only read high.
   reg [COUNT_WIDTH-1:0] cycle_count_reg;
   reg [COUNT_WIDTH-1:0] cycle_count_next;
-  // A pulse has been seen since rst_sys: the next count spans a whole window.
+  // A pulse has been seen since rst_sys: the next count starts at a
+  // boundary.
   reg started_reg;
 
   always @* begin
@@ -60,7 +74,8 @@ module vox_fmon_counter (
     end
   end
 
-  wire [COUNT_WORD_WIDTH-1:0] count_word = {started_reg, toggle_synced, cycle_count_reg};
+  wire count_complete = started_reg && index_one_step;
+  wire [COUNT_WORD_WIDTH-1:0] count_word = {count_complete, index_synced, cycle_count_reg};
 
   // ------------------------------------------------------------ snapshot slot
   // One word waits for the bundle. A pulse that finds the slot still full
@@ -86,7 +101,7 @@ module vox_fmon_counter (
       if (boundary_pulse) begin
         started_reg         <= 1'b1;
         latest_count_reg    <= cycle_count_reg;
-        latest_complete_reg <= started_reg;
+        latest_complete_reg <= count_complete;
       end
       if (slot_load) begin
         slot_valid_reg <= 1'b1;

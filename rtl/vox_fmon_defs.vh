@@ -20,10 +20,12 @@ localparam integer WINDOW_MARGIN = 8;
 localparam integer MIN_RESP_TIMEOUT = 8;
 localparam integer MAX_RESP_TIMEOUT = 255;
 
-// Count bundle word (clk_sys -> clk_ref).
-localparam integer COUNT_WORD_WIDTH = 22;
-localparam integer COUNT_WORD_PARITY_BIT = 20;
-localparam integer COUNT_WORD_COMPLETE_BIT = 21;
+// Count bundle word (clk_sys -> clk_ref): count, 2-bit Gray window index,
+// complete.
+localparam integer WINDOW_INDEX_WIDTH = 2;
+localparam integer COUNT_WORD_WIDTH = 23;
+localparam integer COUNT_WORD_INDEX_LSB = 20;
+localparam integer COUNT_WORD_COMPLETE_BIT = 22;
 
 // Command bundle word (clk_sys -> clk_ref).
 localparam integer CMD_WORD_WIDTH = 58;

@@ -1,4 +1,4 @@
-// Verdict unit (clk_ref): window generator and boundary toggle, response
+// Verdict unit (clk_ref): window generator and Gray window index, response
 // timeout, the verdict FSM that judges each window's clk_sys count against
 // the limits it ran with, the sticky fault, the reference-domain settings,
 // CLEAR and SELFTEST, and the records written into the record FIFO.
@@ -7,18 +7,19 @@ module vox_fmon_verdict #(
     parameter integer WINDOW = 250,
     parameter integer LOW_LIMIT = 3800,
     parameter integer HIGH_LIMIT = 4200,
-    parameter integer RESP_TIMEOUT = 16
+    parameter integer RESP_TIMEOUT = 16,
+    parameter integer SYS_PER_REF = 16
 ) (
     input  wire        clk_ref,
     input  wire        rst_ref,
     input  wire        s_count_valid,
     output wire        s_count_ready,
-    input  wire [21:0] s_count_data,
+    input  wire [22:0] s_count_data,
     input  wire        s_cmd_valid,
     output wire        s_cmd_ready,
     input  wire [57:0] s_cmd_data,
     input  wire        wr_full,
-    output wire        boundary_toggle,
+    output wire [ 1:0] window_index,
     output wire        fault,
     output wire        in_range,
     output wire        settings_stale,
@@ -40,6 +41,15 @@ module vox_fmon_verdict #(
   localparam [TAG_WIDTH-1:0] ZERO_TAG = 0;
   localparam [VALUE_WIDTH-1:0] ZERO_VALUE = 0;
   localparam [TAG_WIDTH-1:0] CLEAR_TAG = CFG_CLEAR[TAG_WIDTH-1:0];
+  localparam [WINDOW_INDEX_WIDTH-1:0] INDEX_ZERO = 0;
+  // The settings rules, as cfg_ctrl applies them before it sends a set.
+  localparam integer WINDOW_MIN = RESP_TIMEOUT + WINDOW_MARGIN;
+  localparam integer WINDOW_MAX_BY_COUNT = (COUNT_MAX_INT - 1) / SYS_PER_REF;
+  localparam integer WINDOW_MAX = (WINDOW_MAX_BY_COUNT < (1 << WINDOW_WIDTH) - 1) ?
+      WINDOW_MAX_BY_COUNT : (1 << WINDOW_WIDTH) - 1;
+  localparam [WINDOW_WIDTH-1:0] WINDOW_MIN_VALUE = WINDOW_MIN[WINDOW_WIDTH-1:0];
+  localparam [WINDOW_WIDTH-1:0] WINDOW_MAX_VALUE = WINDOW_MAX[WINDOW_WIDTH-1:0];
+  localparam [COUNT_WIDTH-1:0] LIMIT_ZERO = 0;
 
   // The unit relies on these ranges; the top level checks them too, this
   // keeps the unit safe when instanced alone.
@@ -51,6 +61,9 @@ module vox_fmon_verdict #(
     begin : g_bad_window
       vox_fmon_param_error_window_must_be_resp_timeout_plus_8_to_65535 u_param_error ();
     end
+    if (SYS_PER_REF < 1 || SYS_PER_REF > (1 << WINDOW_WIDTH) - 1) begin : g_bad_ratio
+      vox_fmon_param_error_sys_per_ref_must_be_1_to_65535 u_param_error ();
+    end
     if (LOW_LIMIT < 1 || LOW_LIMIT >= HIGH_LIMIT || HIGH_LIMIT > COUNT_MAX_INT - 1)
     begin : g_bad_limits
       vox_fmon_param_error_limits_must_be_1_le_low_lt_high_le_1048574 u_param_error ();
@@ -61,7 +74,7 @@ module vox_fmon_verdict #(
   reg [2:0] state_reg;
   reg [2:0] state_next;
   reg [WINDOW_WIDTH-1:0] window_count_reg;
-  reg toggle_reg;
+  reg [WINDOW_INDEX_WIDTH-1:0] index_reg;
   reg [TIMEOUT_WIDTH-1:0] wait_count_reg;
   reg [COUNT_WIDTH-1:0] active_low_reg;
   reg [COUNT_WIDTH-1:0] active_high_reg;
@@ -72,6 +85,10 @@ module vox_fmon_verdict #(
   // partial: the window whose count is awaited did.
   reg partial_reg;
   reg awaited_partial_reg;
+  // answered: the count awaited since the last boundary has been accepted;
+  // chained: the window before the awaited one was answered too.
+  reg answered_reg;
+  reg awaited_chained_reg;
   reg [COUNT_WIDTH-1:0] count_reg;
   reg [COUNT_WIDTH-1:0] judged_count_reg;
   reg fault_reg;
@@ -89,6 +106,22 @@ module vox_fmon_verdict #(
   wire [COUNT_WIDTH-1:0] cmd_high = s_cmd_data[CMD_HIGH_LSB+:COUNT_WIDTH];
   wire [WINDOW_WIDTH-1:0] cmd_window = s_cmd_data[CMD_WINDOW_LSB+:WINDOW_WIDTH];
   wire in_run = (state_reg == VERDICT_RUN);
+  // A set that breaks the settings rules (a power-up or upset word) is
+  // taken and ignored: the active set stays and so does the stale flag, so
+  // cfg_ctrl sends its own set again.
+  wire cmd_window_not_above;
+
+  // At a ratio that allows every 16-bit window the upper bound is no bound.
+  generate
+    if (WINDOW_MAX < (1 << WINDOW_WIDTH) - 1) begin : g_window_bound
+      assign cmd_window_not_above = (cmd_window <= WINDOW_MAX_VALUE);
+    end else begin : g_window_any
+      assign cmd_window_not_above = 1'b1;
+    end
+  endgenerate
+
+  wire cmd_set_legal = (cmd_low != LIMIT_ZERO) && (cmd_low < cmd_high) &&
+      (cmd_high != COUNT_MAX) && (cmd_window >= WINDOW_MIN_VALUE) && cmd_window_not_above;
 
   // Settings wait for a boundary, so the window that starts there is the
   // first to run with them; CLEAR and SELFTEST are taken at once, but only in
@@ -97,31 +130,47 @@ module vox_fmon_verdict #(
 
   wire cmd_take = s_cmd_valid && s_cmd_ready;
   wire settings_take = cmd_take && (cmd_code == CMD_SETTINGS);
+  wire settings_apply = settings_take && cmd_set_legal;
   wire clear_take = cmd_take && (cmd_code == CMD_CLEAR);
   wire selftest_take = cmd_take && (cmd_code == CMD_SELFTEST);
 
   // ------------------------------------------------------------ counts
-  // Every count word is acknowledged; only one in WAIT whose parity matches
-  // the current toggle belongs to the window that just ended.
+  // Every count word is acknowledged; only one in WAIT whose window index
+  // is the current one belongs to the window that just ended.
   assign s_count_ready = 1'b1;
 
   wire [COUNT_WIDTH-1:0] word_count = s_count_data[COUNT_WIDTH-1:0];
-  wire word_parity = s_count_data[COUNT_WORD_PARITY_BIT];
+  wire [WINDOW_INDEX_WIDTH-1:0] word_index = s_count_data[COUNT_WORD_INDEX_LSB+:WINDOW_INDEX_WIDTH];
   wire word_complete = s_count_data[COUNT_WORD_COMPLETE_BIT];
   wire in_wait = (state_reg == VERDICT_WAIT);
-  wire count_accept = in_wait && s_count_valid && (word_parity == toggle_reg);
-  wire count_judged = word_complete && !awaited_partial_reg;
+  wire count_accept = in_wait && s_count_valid && (word_index == index_reg);
+  // A count is judged only if the window before it was answered in time as
+  // well: a clk_sys slow enough to miss boundaries cannot answer two windows
+  // in a row (see the specification's no-aliasing argument).
+  wire count_judged = word_complete && !awaited_partial_reg && awaited_chained_reg;
   wire timed_out = in_wait && !count_accept && (wait_count_reg == {TIMEOUT_WIDTH{1'b0}});
 
   // ------------------------------------------------------------ compare
   // One pair of comparators serves the verdict and the self-test, which
-  // swaps their limits: the self-test exercises the very gates that judge.
+  // swaps their limits; the pair is a module of its own so that synthesis
+  // keeps it whole and the self-test exercises the very gates that judge.
   wire in_selftest = (state_reg == VERDICT_SELFTEST);
   wire in_judge = (state_reg == VERDICT_JUDGE);
   wire [COUNT_WIDTH-1:0] compare_low = in_selftest ? judged_high_reg : judged_low_reg;
   wire [COUNT_WIDTH-1:0] compare_high = in_selftest ? judged_low_reg : judged_high_reg;
-  wire count_below = (count_reg < compare_low);
-  wire count_above = (count_reg > compare_high);
+  wire count_below;
+  wire count_above;
+
+  vox_fmon_limit_compare #(
+      .WIDTH(COUNT_WIDTH)
+  ) u_limit_compare (
+      .count     (count_reg),
+      .limit_low (compare_low),
+      .limit_high(compare_high),
+      .below     (count_below),
+      .above     (count_above)
+  );
+
   wire count_outside = count_below || count_above;
   wire judge_out = in_judge && count_outside;
   wire selftest_fail = in_selftest && !count_outside;
@@ -206,7 +255,7 @@ module vox_fmon_verdict #(
     if (rst_ref) begin
       state_reg           <= VERDICT_INIT;
       window_count_reg    <= RESET_WINDOW - WINDOW_ONE;
-      toggle_reg          <= 1'b0;
+      index_reg           <= INDEX_ZERO;
       wait_count_reg      <= TIMEOUT_LOAD;
       active_low_reg      <= RESET_LOW;
       active_high_reg     <= RESET_HIGH;
@@ -215,9 +264,13 @@ module vox_fmon_verdict #(
       judged_high_reg     <= RESET_HIGH;
       partial_reg         <= 1'b1;
       awaited_partial_reg <= 1'b1;
+      answered_reg        <= 1'b0;
+      awaited_chained_reg <= 1'b0;
       count_reg           <= {COUNT_WIDTH{1'b0}};
       judged_count_reg    <= {COUNT_WIDTH{1'b0}};
-      fault_reg           <= 1'b0;
+      // Fail-safe: no fault-free output without a judged in-range window
+      // and an accepted CLEAR since this reset.
+      fault_reg           <= 1'b1;
       in_range_reg        <= 1'b0;
       armed_reg           <= 1'b0;
       stale_reg           <= 1'b1;
@@ -225,13 +278,16 @@ module vox_fmon_verdict #(
     end else begin
       state_reg <= state_next;
       if (boundary) begin
-        toggle_reg          <= ~toggle_reg;
+        // Next Gray code: 00, 01, 11, 10.
+        index_reg           <= {index_reg[0], ~index_reg[1]};
         judged_low_reg      <= active_low_reg;
         judged_high_reg     <= active_high_reg;
         awaited_partial_reg <= partial_reg;
         partial_reg         <= 1'b0;
+        awaited_chained_reg <= answered_reg;
+        answered_reg        <= 1'b0;
         wait_count_reg      <= TIMEOUT_LOAD;
-        if (settings_take) begin
+        if (settings_apply) begin
           window_count_reg  <= cmd_window - WINDOW_ONE;
           active_low_reg    <= cmd_low;
           active_high_reg   <= cmd_high;
@@ -247,7 +303,8 @@ module vox_fmon_verdict #(
         end
       end
       if (count_accept) begin
-        count_reg <= word_count;
+        count_reg    <= word_count;
+        answered_reg <= 1'b1;
       end
       if (in_judge) begin
         judged_count_reg <= count_reg;
@@ -273,11 +330,11 @@ module vox_fmon_verdict #(
     end
   end
 
-  assign boundary_toggle = toggle_reg;
-  assign fault           = fault_reg;
-  assign in_range        = in_range_reg;
-  assign settings_stale  = stale_reg;
-  assign m_wr_valid      = record_write;
-  assign m_wr_data       = {record_type, lost_reg, record_tag, record_value};
+  assign window_index   = index_reg;
+  assign fault          = fault_reg;
+  assign in_range       = in_range_reg;
+  assign settings_stale = stale_reg;
+  assign m_wr_valid     = record_write;
+  assign m_wr_data      = {record_type, lost_reg, record_tag, record_value};
 
 endmodule

@@ -49,6 +49,11 @@ module vox_bundle_sync_chk #(
   ))
   else $error("bundle_sync: request or held word changed without a handshake");
 
+  // No word starts at an edge that samples the source reset.
+  a_no_send_in_src_reset :
+  assert property (@(posedge src_clk) disable iff (!dst_reset_seen) src_rst |=> $stable(req_reg))
+  else $error("bundle_sync: word sent at an edge that sampled the source reset");
+
   a_ready_low_in_src_reset :
   assert property (@(posedge src_clk) src_rst && src_rst_prev |-> !s_ready)
   else $error("bundle_sync: s_ready high under the source reset");

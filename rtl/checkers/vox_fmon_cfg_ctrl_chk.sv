@@ -30,6 +30,7 @@ module vox_fmon_cfg_ctrl_chk #(
     input logic        commit_complete,
     input logic        commit_inflight_reg,
     input logic        resync_pending_reg,
+    input logic        resync_due,
     input logic        rec_valid_reg,
     input logic [19:0] shadow_low_reg,
     input logic [19:0] shadow_high_reg,
@@ -123,6 +124,12 @@ module vox_fmon_cfg_ctrl_chk #(
   a_resync_before_user :
   assert property (@(posedge clk_sys) disable iff (rst_sys) resync_pending_reg |-> !user_send)
   else $error("cfg_ctrl: user command sent while a resync is pending");
+
+  // A resync that is due goes first: a stream of user commands cannot
+  // starve it.
+  a_resync_due_before_user :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) resync_due |-> !user_send)
+  else $error("cfg_ctrl: user command sent while a resync is due");
 
   a_m_cmd_held :
   assert property (@(posedge clk_sys) disable iff (rst_sys)

@@ -94,9 +94,9 @@ module vox_fmon_chk (
   assert property (@(posedge clk_sys) rst_sys && rst_sys_prev |-> !s_cfg_ready && !m_evt_valid)
   else $error("vox_fmon: during rst_sys s_cfg_ready=%0b m_evt_valid=%0b", s_cfg_ready, m_evt_valid);
 
-  a_fault_low_in_reset :
-  assert property (@(posedge clk_ref) rst_ref && rst_ref_prev |-> !fault)
-  else $error("vox_fmon: fault high during rst_ref");
+  a_fault_high_in_reset :
+  assert property (@(posedge clk_ref) rst_ref && rst_ref_prev |-> fault)
+  else $error("vox_fmon: fault low during rst_ref");
 
 endmodule
 

@@ -7,12 +7,15 @@ module vox_fmon_counter_chk (
     input logic        rst_sys,
     input logic        m_count_valid,
     input logic        m_count_ready,
-    input logic [21:0] m_count_data,
+    input logic [22:0] m_count_data,
     input logic [19:0] latest_count,
     input logic        latest_complete,
     input logic        boundary_pulse,
     input logic [19:0] cycle_count_reg,
     input logic        started_reg,
+    input logic        count_complete,
+    input logic [ 1:0] index_synced,
+    input logic [ 1:0] index_prev_reg,
     input logic        slot_load
 );
 
@@ -43,8 +46,8 @@ module vox_fmon_counter_chk (
   assert property (@(posedge clk_sys) disable iff (rst_sys)
       slot_load |=> m_count_valid && m_count_data[19:0] == $past(
       cycle_count_reg
-  ) && m_count_data[21] == $past(
-      started_reg
+  ) && m_count_data[22] == $past(
+      count_complete
   ))
   else $error("counter: slot word %h is not the pulse cycle's count", m_count_data);
 
@@ -53,7 +56,7 @@ module vox_fmon_counter_chk (
       boundary_pulse |=> latest_count == $past(
       cycle_count_reg
   ) && latest_complete == $past(
-      started_reg
+      count_complete
   ))
   else $error("counter: latest count %0d not the pulse cycle's count", latest_count);
 
@@ -63,6 +66,13 @@ module vox_fmon_counter_chk (
       m_count_data
   ))
   else $error("counter: count word withdrawn or changed before it was taken");
+
+  // Complete means one Gray step of the window index since the previous
+  // boundary pulse, which itself followed rst_sys.
+  a_complete_one_step :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      count_complete |-> started_reg && index_synced == {index_prev_reg[0], ~index_prev_reg[1]})
+  else $error("counter: complete count word without a single index step");
 
   a_first_word_incomplete :
   assert property (@(posedge clk_sys) rst_sys |=> !started_reg)

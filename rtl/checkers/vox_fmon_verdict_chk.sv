@@ -1,5 +1,6 @@
 // Bound checker for vox_fmon_verdict: legal FSM states, boundaries only in
-// RUN, fault raised only by a verdict and lowered only by an accepted CLEAR,
+// RUN, fault set by rst_ref or a verdict and lowered only by an accepted
+// CLEAR, judged counts only after an answered window,
 // a LOSS exactly RESP_TIMEOUT edges after its boundary, the active set
 // changed only whole at a boundary, and the records written into the FIFO.
 
@@ -7,18 +8,19 @@ module vox_fmon_verdict_chk #(
     parameter int WINDOW = 250,
     parameter int LOW_LIMIT = 3800,
     parameter int HIGH_LIMIT = 4200,
-    parameter int RESP_TIMEOUT = 16
+    parameter int RESP_TIMEOUT = 16,
+    parameter int SYS_PER_REF = 16
 ) (
     input logic        clk_ref,
     input logic        rst_ref,
     input logic        s_count_valid,
     input logic        s_count_ready,
-    input logic [21:0] s_count_data,
+    input logic [22:0] s_count_data,
     input logic        s_cmd_valid,
     input logic        s_cmd_ready,
     input logic [57:0] s_cmd_data,
     input logic        wr_full,
-    input logic        boundary_toggle,
+    input logic [ 1:0] window_index,
     input logic        fault,
     input logic        in_range,
     input logic        settings_stale,
@@ -27,6 +29,10 @@ module vox_fmon_verdict_chk #(
     input logic [ 2:0] state_reg,
     input logic        boundary,
     input logic        settings_take,
+    input logic        settings_apply,
+    input logic        cmd_set_legal,
+    input logic        count_judged,
+    input logic        awaited_chained_reg,
     input logic        clear_take,
     input logic        count_accept,
     input logic        timed_out,
@@ -107,9 +113,20 @@ module vox_fmon_verdict_chk #(
   assert property (@(posedge clk_ref) disable iff (rst_ref) fault_set |=> fault)
   else $error("verdict: a verdict did not set fault");
 
-  a_fault_low_after_reset :
-  assert property (@(posedge clk_ref) rst_ref |=> !fault)
-  else $error("verdict: fault high after a rst_ref edge");
+  a_fault_high_after_reset :
+  assert property (@(posedge clk_ref) rst_ref |=> fault)
+  else $error("verdict: fault low after a rst_ref edge");
+
+  // No "no fault" without a judged in-range window since rst_ref: the
+  // in-range flag that allows CLEAR is low from rst_ref until a judgement.
+  a_in_range_low_after_reset :
+  assert property (@(posedge clk_ref) rst_ref |=> !in_range)
+  else $error("verdict: in-range flag high after a rst_ref edge");
+
+  a_judged_only_chained :
+  assert property (@(posedge clk_ref) disable iff (rst_ref)
+      count_accept && count_judged |-> awaited_chained_reg)
+  else $error("verdict: count judged although the window before it was not answered");
 
   // ------------------------------------------------------------ timing
   a_loss_at_timeout :
@@ -135,7 +152,7 @@ module vox_fmon_verdict_chk #(
   ) && $stable(
       active_window_reg
   )) |-> $past(
-      settings_take && boundary
+      settings_apply && boundary
   ))
   else $error("verdict: active set changed outside a boundary");
 
@@ -144,7 +161,8 @@ module vox_fmon_verdict_chk #(
       int'(active_low_reg) == LOW_LIMIT && int'(active_high_reg) == HIGH_LIMIT &&
       int'(active_window_reg) == WINDOW && int'(judged_low_reg) == LOW_LIMIT &&
       int'(judged_high_reg) == HIGH_LIMIT && int'(window_count_reg) == WINDOW - 1 &&
-      settings_stale && state_reg == VERDICT_INIT && !boundary_toggle && !in_range)
+      settings_stale && state_reg == VERDICT_INIT && window_index == 2'b00 && !in_range &&
+      fault)
   else $error("verdict: state after rst_ref is not the reset state");
 
   a_settings_only_at_boundary :
@@ -153,7 +171,7 @@ module vox_fmon_verdict_chk #(
 
   a_settings_whole :
   assert property (@(posedge clk_ref) disable iff (rst_ref)
-      settings_take |=> active_low_reg == $past(
+      settings_apply |=> active_low_reg == $past(
       cmd_low
   ) && active_high_reg == $past(
       cmd_high
@@ -162,10 +180,26 @@ module vox_fmon_verdict_chk #(
   ) && !settings_stale)
   else $error("verdict: settings not taken whole");
 
+  // An illegal set taken at a boundary leaves the active set and the stale
+  // flag as they were.
+  a_illegal_set_ignored :
+  assert property (@(posedge clk_ref) disable iff (rst_ref)
+      settings_take && !cmd_set_legal |=> $stable(
+      active_low_reg
+  ) && $stable(
+      active_high_reg
+  ) && $stable(
+      active_window_reg
+  ) && settings_stale == $past(
+      settings_stale
+  ))
+  else $error("verdict: an illegal set changed the settings");
+
   a_settings_legal :
   assert property (@(posedge clk_ref) disable iff (rst_ref)
-      settings_take |-> cmd_low >= 1 && cmd_low < cmd_high && cmd_high < COUNT_MAX &&
-      int'(cmd_window) >= RESP_TIMEOUT + WINDOW_MARGIN)
+      settings_apply |-> cmd_low >= 1 && cmd_low < cmd_high && cmd_high < COUNT_MAX &&
+      int'(cmd_window) >= RESP_TIMEOUT + WINDOW_MARGIN &&
+      int'(cmd_window) * SYS_PER_REF <= COUNT_MAX_INT - 1)
   else $error("verdict: illegal set %0d/%0d/%0d applied", cmd_low, cmd_high, cmd_window);
 
   a_judged_limits_of_the_window :
@@ -216,5 +250,6 @@ bind vox_fmon_verdict vox_fmon_verdict_chk #(
     .WINDOW      (WINDOW),
     .LOW_LIMIT   (LOW_LIMIT),
     .HIGH_LIMIT  (HIGH_LIMIT),
-    .RESP_TIMEOUT(RESP_TIMEOUT)
+    .RESP_TIMEOUT(RESP_TIMEOUT),
+    .SYS_PER_REF (SYS_PER_REF)
 ) u_verdict_chk (.*);
