@@ -48,7 +48,8 @@ unit: $(addprefix unit-,$(SCAN_UNITS))
 # Verilator -Wall and slang on the RTL as Verilog-2005; the bound checkers
 # are SystemVerilog and are linted with the design they bind to. Every .v and
 # .sv file must be in Verible's format.
-HDL_FILES := $(sort $(wildcard rtl/*.v rtl/checkers/*.sv tests/unit/*/*.sv tests/*/unit/*/*.sv))
+HDL_FILES := $(sort $(wildcard rtl/*.v rtl/checkers/*.sv tests/unit/*/*.sv tests/*/unit/*/*.sv \
+	tests/netlist/*.sv tests/*/top/*.sv tests/*/*.sv))
 
 # Per block: the design as Verilog-2005, then with its checkers.
 define LINT_RULES
