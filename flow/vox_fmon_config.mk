@@ -17,7 +17,8 @@ export ADDER_MAP_FILE =
 # record FIFO too) keep their hierarchy through synthesis, and after
 # synthesis the nets inside each chain are dont_touch.
 export SYNTH_RETIME_MODULES =
-export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/flow/keep_sync_synth.tcl
+export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/flow/keep_hierarchy_synth.tcl
+export VOX_KEEP_MODULES = vox_sync_bit vox_reset_sync vox_fmon_limit_compare
 export POST_SYNTH_TCL = $(PROJECT_ROOT)/flow/keep_sync_place.tcl
 
 export CORNER = WC

@@ -19,7 +19,8 @@ export ADDER_MAP_FILE =
 # dont_touch for placement, CTS and repair. `make pnr` checks that every
 # elaborated chain flop reaches the routed netlist.
 export SYNTH_RETIME_MODULES =
-export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/flow/keep_sync_synth.tcl
+export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/flow/keep_hierarchy_synth.tcl
+export VOX_KEEP_MODULES = vox_sync_bit vox_reset_sync
 export POST_SYNTH_TCL = $(PROJECT_ROOT)/flow/keep_sync_place.tcl
 
 export CORNER = WC

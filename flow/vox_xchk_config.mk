@@ -13,6 +13,10 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 # The block has no synchronizer and nothing to retime.
 export SYNTH_RETIME_MODULES =
+# The per-pin comparators keep their hierarchy, so that the self-test
+# exercises the XORs that judge (the injection cannot be folded into them).
+export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/flow/keep_hierarchy_synth.tcl
+export VOX_KEEP_MODULES = vox_xchk_pin_compare
 
 export CORNER = WC
 export CORNERS = WC BC

@@ -18,7 +18,7 @@ pnr: pnr-flow
 pnr-flow:
 	flow/pnr.sh vox_scan $(BUILD)
 
-$(PNR_RESULTS)/1_2_yosys.v: $(RTL_FILES) $(DEFS) flow/vox_scan_config.mk flow/keep_sync_synth.tcl
+$(PNR_RESULTS)/1_2_yosys.v: $(RTL_FILES) $(DEFS) flow/vox_scan_config.mk flow/keep_hierarchy_synth.tcl
 	@mkdir -p $(PNR_WORK)
 	cd $(PNR_WORK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp make -f $(FLOW_HOME)/Makefile \
 		DESIGN_CONFIG=$(CURDIR)/flow/vox_scan_config.mk WORK_HOME=$(abspath $(PNR_WORK)) synth \
