@@ -39,6 +39,10 @@ module vox_xchk_bucket_chk #(
       (disc_count == 16'd0 ? 16'd0 : disc_count - 16'd1);
   wire reaches = (exp_next >= limit);
   wire rec_handshake = m_rec_valid && m_rec_ready;
+  // The invariants hold from the first rst_sys on; before it the flops hold
+  // their power-up values.
+  logic rst_seen = 1'b0;
+  always @(posedge clk_sys) if (rst_sys) rst_seen <= 1'b1;
   wire [3:0] rec_type = m_rec_data[EVT_TYPE_MSB:EVT_TYPE_LSB];
   wire pin_flagged = (((diff_o | diff_oe) & ~check_mask) != '0);
 
@@ -56,12 +60,12 @@ module vox_xchk_bucket_chk #(
 
   // One-expression forms for the formal flow.
   a_latch_when_reached :
-  assert property (@(posedge clk_sys) disable iff (rst_sys)
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen)
       !fault && (reaches || selftest_fail) |=> fault)
   else $error("bucket: new count reached the limit or a self-test failed, fault not latched");
 
   a_latch_only_when_reached :
-  assert property (@(posedge clk_sys) disable iff (rst_sys)
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen)
       !fault && !(reaches || selftest_fail) |=> !fault)
   else $error("bucket: fault latched with the new count below the limit");
 
@@ -74,15 +78,17 @@ module vox_xchk_bucket_chk #(
   else $error("bucket: force_safe=%0b disagrees with the fault decision", force_safe);
 
   a_cause_kept :
-  assert property (@(posedge clk_sys) disable iff (rst_sys) fault |=> $stable(fault_cause))
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen) fault |=> $stable(
+      fault_cause
+  ))
   else $error("bucket: fault cause changed while latched");
 
   a_cause_known :
-  assert property (@(posedge clk_sys) disable iff (rst_sys) fault |-> fault_cause != 2'b00)
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen) fault |-> fault_cause != 2'b00)
   else $error("bucket: fault latched without a cause");
 
   a_level_is_limit_minus_weight :
-  assert property (@(posedge clk_sys) disable iff (rst_sys)
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen)
       limit >= {8'd0, weight} && weight != 8'd0 && fault_level == limit - {8'd0, weight})
   else $error("bucket: limit %0d, weight %0d, level %0d inconsistent", limit, weight, fault_level);
 
@@ -91,33 +97,33 @@ module vox_xchk_bucket_chk #(
   else $error("bucket: %0d FAULT records since rst_sys", fault_records);
 
   a_fault_slot_free_at_latch :
-  assert property (@(posedge clk_sys) disable iff (rst_sys) fault_latch |-> !fault_valid_reg)
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen) fault_latch |-> !fault_valid_reg)
   else $error("bucket: FAULT slot full at the latch");
 
   a_mismatch_from_empty :
-  assert property (@(posedge clk_sys) disable iff (rst_sys)
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen)
       mismatch_push |-> disc_count == 16'd0 && mismatch_any && !fault && pin_flagged)
   else $error("bucket: MISMATCH record without a first disagreement");
 
   a_flags_match_any :
-  assert property (@(posedge clk_sys) disable iff (rst_sys) mismatch_any == pin_flagged)
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen) mismatch_any == pin_flagged)
   else $error("bucket: mismatch_any=%0b but flags say %0b", mismatch_any, pin_flagged);
 
   // Record stream.
   a_rec_held :
-  assert property (@(posedge clk_sys) disable iff (rst_sys)
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen)
       m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(
       m_rec_data
   ))
   else $error("bucket: record withdrawn or changed before it was taken");
 
   a_rec_type :
-  assert property (@(posedge clk_sys) disable iff (rst_sys)
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen)
       m_rec_valid |-> rec_type == EVT_MISMATCH || rec_type == EVT_FAULT)
   else $error("bucket: record of type %0d", rec_type);
 
   a_mismatch_first :
-  assert property (@(posedge clk_sys) disable iff (rst_sys)
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen)
       mismatch_valid_reg |-> rec_type == EVT_MISMATCH)
   else $error("bucket: FAULT offered while an older MISMATCH waits");
 
@@ -126,7 +132,7 @@ module vox_xchk_bucket_chk #(
   else $error("bucket: not empty after rst_sys");
 
   a_handshake_known :
-  assert property (@(posedge clk_sys) disable iff (rst_sys) rec_handshake |-> !$isunknown(
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen) rec_handshake |-> !$isunknown(
       m_rec_data
   ))
   else $error("bucket: unknown record data taken");
