@@ -572,11 +572,12 @@ Consequences, each intended:
 
 * rst_ref may move the index to 00 by any number of steps: the counter sees
   one more boundary (a single step or not); its count word arrives outside
-  WAIT or with another index and is discarded, and the windows ending at the
-  first two boundaries after release are never judged anyway (partial, then
-  chain rule). A stopped clk_sys is still caught at the first boundary's
+  WAIT or with another index and is discarded; the window ending at the
+  first boundary after release is never judged anyway (partial), and the
+  second is judged only if the first one's count word was accepted (chain
+  rule). A stopped clk_sys is still caught at the first boundary's
   timeout. ``fault`` is 1 from rst_ref until software's CLEAR after the first
-  judged in-range window, the third window after release at the earliest.
+  judged in-range window, the second window after release at the earliest.
 * After rst_ref alone the reference domain judges with the parameter set
   while cfg_ctrl holds the committed set; the settings stale level makes
   cfg_ctrl resend its active set (a *resync*, no record), applied at a
