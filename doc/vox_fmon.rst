@@ -517,11 +517,24 @@ Resets of the handshake:
   the synchronized request on every edge, so a bundle pending at, or sent
   during, the reset is acknowledged and discarded; the source is never left
   waiting.
-* The request flop is therefore reset through the destination: after both
-  resets (power-up) nothing is pending. Neither reset alone relies on an
-  initial value except the request/acknowledge pair at power-up, which is why
-  the destination reset is required at power-up (see `Integration
-  requirements`_).
+* The request flop is therefore reset through the destination. After power-up
+  that holds only if the resets keep the *power-up order*: the request flop,
+  the acknowledge flop and the STAGES-flop synchronizers of each (not reset)
+  form a loop that may power up with any number of transitions in flight,
+  and only the destination reset drains it. While the source reset holds the
+  request still, STAGES + 1 destination edges in reset bring the request's
+  synchronizer and the acknowledge to the request's value, and STAGES more
+  source edges bring the acknowledge's synchronizer to it. So both resets are
+  asserted at power-up, the destination reset is sampled by at least
+  STAGES + 1 destination edges, and the source reset ends only after at least
+  STAGES further source edges have sampled it high (the first source edge
+  that samples its release sends nothing, which leaves one edge of margin for
+  a synchronizer sample resolving late). Then nothing is pending when the
+  source reset ends. A source reset that ends earlier may let the source send
+  into a loop that still holds transitions: two words in flight, and
+  ``m_valid`` dropping without a take. After power-up, either reset alone
+  keeps the loop consistent: the source reset leaves the request alone and
+  gates sends, the destination reset makes the acknowledge follow.
 
 Clock-domain crossings
 ======================
@@ -601,7 +614,12 @@ Consequences, each intended:
   side's reset synchronizer holds its power-up value, so the write side may
   run or be in reset until clk_sys starts; ``fault`` works either way.
 
-Synchronizer flops are not reset.
+Synchronizer flops are not reset. At power-up the resets must keep the
+power-up order of `Integration requirements`_ (rst_ref sampled by 3 clk_ref
+edges, then 2 more clk_sys edges in rst_sys before rst_sys ends), because the
+bundles' request/acknowledge loops drain only through rst_ref; after power-up
+every reset of either domain, alone or together, in any order, keeps them
+consistent.
 
 Latency budget
 ==============
@@ -664,6 +682,14 @@ Integration requirements
 * Assert rst_ref and rst_sys at power-up, each for at least 4 cycles of its
   clock, so the synchronizers settle and the bundle destinations align their
   acknowledges (a bound assertion checks the length of each).
+* Power-up order: release rst_sys only after rst_ref has been sampled high
+  by at least 3 clk_ref edges (STAGES + 1 of the bundles) and after that at
+  least 2 more clk_sys edges (STAGES) have sampled rst_sys high. Both bundles
+  have their source on clk_sys and their destination on clk_ref, and their
+  request/acknowledge synchronizers are not reset: they drain only through
+  rst_ref, and the acknowledge must then cross back to clk_sys before the
+  counter or cfg_ctrl may send (see `Bundle handshake (vox_bundle_sync)`_).
+  A bound assertion checks the order.
 * clk_ref must be independent of clk_sys (its own oscillator) and must run:
   the monitor is only as good as its reference. A stopped clk_ref freezes
   ``fault`` at its value.
@@ -726,7 +752,9 @@ common ``vox_async_fifo_chk.sv``), compiled into every simulation with
 * bundle: no handshake and no change of the held word or the request while a
   word is pending, no send at an edge that samples the source reset, one
   acknowledge per request, ``m_valid`` low in destination reset and only
-  while the source still holds the word;
+  while the source still holds the word, the power-up reset order (the
+  source reset ends only after STAGES + 1 destination edges and then STAGES
+  source edges in reset);
 * verdict: legal FSM state, boundaries only in RUN, INIT for one cycle,
   ``fault`` set by rst_ref, raised only by a verdict (or an illegal state)
   and lowered only by an accepted CLEAR, in-range flag low after rst_ref, a
@@ -743,6 +771,8 @@ common ``vox_async_fifo_chk.sv``), compiled into every simulation with
   commands, the record register never overwritten, reset values;
 * record FIFO: the common ``vox_async_fifo`` checker (Gray pointers, no write
   when full, no read when empty);
-* top: rst_ref and rst_sys held at least 4 cycles, ``fault_sys`` equal to a
+* top: rst_ref and rst_sys held at least 4 cycles, the power-up order
+  (rst_sys ends after 3 clk_ref edges in rst_ref and then 2 clk_sys edges),
+  ``fault_sys`` equal to a
   settled ``fault``, ``fault`` high during rst_ref, record types on m_evt,
   reset values.

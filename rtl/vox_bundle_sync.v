@@ -28,6 +28,14 @@ module vox_bundle_sync #(
     end
   endgenerate
 
+  // Power-up order: the request and acknowledge flops and their
+  // synchronizers form a loop of unreset flops that may power up with
+  // several transitions in flight; only the destination reset drains it.
+  // Assert both resets at power-up, hold dst_rst for at least STAGES + 1
+  // dst_clk edges, and end src_rst only after STAGES more src_clk edges
+  // have sampled it high; later resets of either side keep the loop
+  // consistent.
+
   // ------------------------------------------------------------ source
   // The request toggle and the data register are not reset by src_rst: a
   // word in flight is never withdrawn or changed, so the destination can

@@ -1,9 +1,11 @@
 // Bound checker for vox_bundle_sync: the held word and the request do not
 // move while a word is pending, one acknowledge per request, m_valid low in
-// destination reset, and the valid/ready rules on both sides.
+// destination reset, the power-up reset order, and the valid/ready rules on
+// both sides.
 
 module vox_bundle_sync_chk #(
-    parameter int WIDTH = 32
+    parameter int WIDTH  = 32,
+    parameter int STAGES = 2
 ) (
     input logic             src_clk,
     input logic             src_rst,
@@ -28,6 +30,39 @@ module vox_bundle_sync_chk #(
 
   always @(posedge dst_clk) if (dst_rst) dst_reset_seen <= 1'b1;
   always @(posedge src_clk) src_rst_prev <= src_rst;
+
+  // Power-up reset order: the loop's synchronizers are not reset, so a
+  // power-up state may hold several transitions. With the request still,
+  // STAGES + 1 destination edges in reset bring the request synchronizer and
+  // the acknowledge to the request; STAGES more source edges in reset bring
+  // the acknowledge synchronizer to it. Only then may the source reset end.
+  localparam int DRAIN_DST_EDGES = STAGES + 1;
+  localparam int DRAIN_SRC_EDGES = STAGES;
+  int unsigned powerup_dst_edges = 0;
+  int unsigned powerup_src_edges = 0;
+  logic powerup_src_released = 1'b0;
+
+  always @(posedge dst_clk)
+    if (powerup_dst_edges < DRAIN_DST_EDGES)
+      powerup_dst_edges <= dst_rst ? powerup_dst_edges + 1 : 0;
+
+  always @(posedge src_clk) begin
+    if (!src_rst) powerup_src_released <= 1'b1;
+    else if (powerup_dst_edges >= DRAIN_DST_EDGES && powerup_src_edges < DRAIN_SRC_EDGES)
+      powerup_src_edges <= powerup_src_edges + 1;
+  end
+
+  a_powerup_reset_order :
+  assert property (@(posedge src_clk)
+      !powerup_src_released && !src_rst |-> powerup_src_edges >= DRAIN_SRC_EDGES)
+  else
+    $error(
+        "bundle_sync: source reset ended at power-up after %0d destination and %0d source edges in reset, at least %0d and then %0d required",
+        powerup_dst_edges,
+        powerup_src_edges,
+        DRAIN_DST_EDGES,
+        DRAIN_SRC_EDGES
+    );
 
   // ------------------------------------------------------------ source
   // One-expression form for the formal flow: the held word and the request
@@ -94,4 +129,7 @@ module vox_bundle_sync_chk #(
 
 endmodule
 
-bind vox_bundle_sync vox_bundle_sync_chk #(.WIDTH(WIDTH)) u_bundle_sync_chk (.*);
+bind vox_bundle_sync vox_bundle_sync_chk #(
+    .WIDTH (WIDTH),
+    .STAGES(STAGES)
+) u_bundle_sync_chk (.*);

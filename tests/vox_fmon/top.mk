@@ -4,11 +4,7 @@
 FMON_TOP_SRCS := $(filter-out +incdir+%,$(shell cat rtl/vox_fmon.f)) \
 	$(shell cat rtl/vox_fmon_checkers.f) tests/vox_fmon/top/tb_fmon_top.sv
 FMON_TOP_BIN := $(BUILD)/fmon_top/Vtb_fmon_top
-# 3 and 20261218 are known failures (README, known issues): the command
-# bundle powers up with more than one transition in flight around its
-# request/acknowledge ring, which resets of the specification's minimum
-# length do not drain, and m_valid drops without a take after rst_ref.
-FMON_TOP_SEEDS := 1 2 3:xfail 20261218:xfail
+FMON_TOP_SEEDS := 1 2 3 20261218
 FMON_TOP_TIMEOUT := 300
 FMON_TOP_SCENARIOS := range fault stop commit selftest reset backpressure config
 

@@ -25,6 +25,8 @@ module tb_fmon_top;
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
   // Integration requirements: resets held at least 4 cycles of their clock.
   localparam int RST_MIN = 4;
+  // Power-up: clk_ref edges in rst_ref before rst_sys may count down.
+  localparam int PWR_REF_EDGES = 3;
   localparam int RST_MAX = 12;
   // Record types (doc/vox_fmon.rst, Events).
   localparam int T_LOW = 1;
@@ -1429,7 +1431,11 @@ module tb_fmon_top;
         rst_ref = 1'b0;
       end
       begin
-        // rst_sys released within one window of rst_ref (integration rules).
+        // Power-up order (integration rules): rst_sys ends only after
+        // rst_ref has been sampled by PWR_REF_EDGES clk_ref edges, and
+        // within one window of rst_ref; rst_sys_cycles >= RST_MIN covers
+        // the clk_sys edges the acknowledge needs to cross back.
+        repeat (PWR_REF_EDGES) @(posedge clk_ref);
         repeat (rst_sys_cycles) @(posedge clk_sys);
         #1;
         rst_sys   = 1'b0;

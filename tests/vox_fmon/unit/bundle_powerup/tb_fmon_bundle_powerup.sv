@@ -1,14 +1,14 @@
-// Directed power-up test of vox_bundle_sync against doc/vox_fmon.rst, Bundle
-// handshake and Integration requirements: the request/acknowledge ring
-// powers up with three transitions between the request and the acknowledge
-// (a power-up state of the unreset synchronizers), both resets are held the
-// minimum 4 cycles from power-up, and afterwards one word must be in flight
-// at a time.
+// Power-up test of vox_bundle_sync against doc/vox_fmon.rst, Bundle handshake
+// and Integration requirements: the request/acknowledge ring powers up with
+// transitions in flight (unreset synchronizers), both resets follow the
+// power-up order, the ring must be drained when the source reset ends, and
+// afterwards one word must be in flight at a time.
 
 module tb_fmon_bundle_powerup;
 
   localparam int WIDTH = 23;
   localparam int RST_MIN = 4;
+  localparam int STAGES = 2;
   localparam int RUN_DST_EDGES = 200;
   localparam int WATCHDOG_EDGES = 20_000;
   // A take frees the source, whose next word needs 2 destination edges to
@@ -34,7 +34,8 @@ module tb_fmon_bundle_powerup;
   longint edges = 0;
 
   vox_bundle_sync #(
-      .WIDTH(WIDTH)
+      .WIDTH (WIDTH),
+      .STAGES(STAGES)
   ) u_dut (
       .src_clk(src_clk),
       .src_rst(src_rst),
@@ -120,9 +121,10 @@ module tb_fmon_bundle_powerup;
   // The ring, in order: request, its two synchronizer flops, acknowledge,
   // its two synchronizer flops. A transition is a place where two
   // neighbours differ; an odd number is in flight while a word is pending.
-  // The seed's parity picks the request's value; the three transitions sit between
-  // the request and the acknowledge, where the source's reset cannot absorb
-  // them before the destination's first edge.
+  // Seeds 1 and 2: three transitions between the request and the
+  // acknowledge, where the source's reset cannot absorb them before the
+  // destination's first edge, the seed's parity picking the request's value.
+  // Other seeds: a random ring.
   logic [5:0] ring;
   initial begin
     int n_trans;
@@ -130,7 +132,9 @@ module tb_fmon_bundle_powerup;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     req_value = 1'(seed % 2);
-    ring = {req_value, !req_value, req_value, !req_value, !req_value, !req_value};
+    if (seed == 1 || seed == 2)
+      ring = {req_value, !req_value, req_value, !req_value, !req_value, !req_value};
+    else ring = 6'($urandom);
     n_trans = $countones(ring[5:1] ^ ring[4:0]);
     force u_dut.req_reg = ring[5];
     force u_dut.u_req_sync.sync_chain_reg = {ring[3], ring[4]};
@@ -144,11 +148,37 @@ module tb_fmon_bundle_powerup;
     $display("INFO power-up ring %b: %0d transitions in flight", ring, n_trans);
   end
 
-  // Resets of the specification's minimum length, both from power-up.
+  // Power-up order: the destination reset is sampled by STAGES + 1 edges
+  // before the source reset counts down its RST_MIN (>= STAGES) edges.
   initial begin
+    repeat (STAGES + 1) @(posedge dst_clk);
     repeat (RST_MIN) @(posedge src_clk);
     #(1);
     src_rst = 1'b0;
+  end
+
+  // At the first source edge that samples the release, every flop of the
+  // ring holds the request's value: nothing is in flight.
+  logic src_released = 1'b0;
+  int   drained_checked = 0;
+  int   trans_at_release = -1;
+  always @(posedge src_clk) begin
+    if (!src_rst && !src_released) begin
+      logic [5:0] ring_now;
+      ring_now = {
+        u_dut.req_reg,
+        u_dut.u_req_sync.sync_chain_reg[0],
+        u_dut.u_req_sync.sync_chain_reg[1],
+        u_dut.ack_reg,
+        u_dut.u_ack_sync.sync_chain_reg[0],
+        u_dut.u_ack_sync.sync_chain_reg[1]
+      };
+      trans_at_release = $countones(ring_now[5:1] ^ ring_now[4:0]);
+      if (ring_now != {6{ring_now[5]}})
+        fail($sformatf("ring %b not drained when the source reset ended", ring_now));
+      drained_checked++;
+    end
+    if (!src_rst) src_released <= 1'b1;
   end
   initial begin
     repeat (RST_MIN) @(posedge dst_clk);
@@ -157,6 +187,9 @@ module tb_fmon_bundle_powerup;
     dst_release_t = $time;
     repeat (RUN_DST_EDGES) @(posedge dst_clk);
     if (n_takes == 0) fail("no word delivered");
+    if (drained_checked != 1) fail("ring state at the source release not checked");
+    $display("FIGURE transitions in flight when the source reset ended: %0d (target 0)",
+             trans_at_release);
     $display("FIGURE destination edges between takes after power-up: at least %0d (target >= %0d)",
              gap_min, TAKE_GAP_MIN);
     if (gap_min < TAKE_GAP_MIN) fail("more than one word in flight after both resets");

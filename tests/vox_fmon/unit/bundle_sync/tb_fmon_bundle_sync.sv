@@ -9,6 +9,7 @@ module tb_fmon_bundle_sync;
   localparam int NARROW = 23;
   localparam int WIDE = 58;
   localparam int RST_MIN = 4;
+  localparam int STAGES = 2;
   localparam int NUM_PHASES = 24;
   localparam int PHASE_WORDS = 150;
   localparam int WATCHDOG_EDGES = 3_000_000;
@@ -84,7 +85,8 @@ module tb_fmon_bundle_sync;
     wire [W-1:0] m_data;
 
     vox_bundle_sync #(
-        .WIDTH(W)
+        .WIDTH (W),
+        .STAGES(STAGES)
     ) u_dut (
         .src_clk(src_clk),
         .src_rst(src_rst),
@@ -271,8 +273,13 @@ module tb_fmon_bundle_sync;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     trace = $test$plusargs("trace");
+    // Power-up order (doc/vox_fmon.rst, Bundle handshake): the source reset
+    // counts down only after STAGES + 1 destination edges in reset.
     fork
-      reset_src(RST_MIN + 2);
+      begin
+        repeat (STAGES + 1) @(posedge dst_clk);
+        reset_src(RST_MIN + 2);
+      end
       reset_dst(RST_MIN + 2);
     join
     // Phase 0: a fast source into a slow destination (clk_sys to clk_ref,
