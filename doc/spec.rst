@@ -49,7 +49,8 @@ Block diagram
 ``==>`` marks a clock-domain crossing; each one is listed in `Clock-domain
 crossings`_. ``pad_mux`` is combinational; its selects come from a TCK flop
 (``instr_extest``), a TCK flop (``tap_tlr``) and a clk_sys flop
-(``guard_override``).
+(``guard_override``). Not drawn: stall_guard also gives cfg_ctrl its state,
+its owned level and its stall counter, for the STATUS and counter READs.
 
 Ports
 =====
@@ -602,7 +603,10 @@ type  name        source     tag           value
   are: TCK records (a full FIFO drops; evt_src marks its next written record),
   guard records (a full slot drops; see above). Config records are never
   dropped and carry lost = 0. Nothing is dropped without a later record of the
-  same source saying so.
+  same source saying so, with one exception: rst_sys clears the whole event
+  path, so TCK events while the FIFO's write side is in reset (see above;
+  after an rst_sys with TCK stopped, the first two tck rising edges once TCK
+  resumes) are not recorded and no lost flag reports them.
 * evt_arb: fixed priority guard > FIFO > config into a registered
   ``m_evt_valid``/``m_evt_data`` that holds while ``m_evt_ready`` is low; one
   record a cycle when the sink is always ready.

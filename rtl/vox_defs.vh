@@ -2,6 +2,7 @@
 // config commands and the reject codes. Included inside module bodies (by
 // each block's own constants file), so every name is a localparam.
 
+// Each includer uses only some of these names.
 /* verilator lint_off UNUSEDPARAM */
 // Event record: [31:28] type, [27] lost, [26:20] tag, [19:0] value.
 localparam integer EVT_TYPE_MSB = 31;
