@@ -1,0 +1,208 @@
+==========================================
+Common units of the vox blocks
+==========================================
+
+Every vox block (vox_scan and its companion blocks) uses the units on this
+page, each once in ``rtl/`` under the ``vox_`` prefix and named in every file
+list that needs it. A block's own specification says which it instances and
+with which parameters; this page says what each unit does. The word and
+record formats they carry are in ``rtl/vox_defs.vh``:
+
+* config word: ``[31:24]`` index, ``[23:0]`` value; index bit 7 set is a
+  READ of field ``index[5:0]``, and in a READ bit 6 selects the shadow set;
+  0x40 COMMIT, 0x41 DISCARD; 0x42 .. 0x7F are a block's own commands.
+* event record: ``[31:28]`` type, ``[27]`` lost, ``[26:20]`` tag,
+  ``[19:0]`` value; types 5 COMMIT, 6 CFG_ERROR and 7 READBACK mean the same
+  in every block.
+* reject codes 1 bad index, 2 bad value, 3 below the field's minimum,
+  4 locked, 5 poisoned; codes from 6 up are a block's own.
+
+.. contents::
+   :local:
+
+Record arbiter (vox_evt_arb)
+============================
+
+Merges ``N_IN`` record streams of one clock onto one output stream with a
+fixed priority, input 0 highest, through an output register.
+
+::
+
+   s_valid[0] s_data[0]  --+
+   s_valid[1] s_data[1]  --+--> priority grant --> [ m_valid_reg | m_data_reg ] --> m_valid, m_data
+   ...                     |          ^                         |
+   s_valid[N-1] ...      --+          +------- load_slot -------+---- m_ready
+
+================  ====  ==========  ====================================================
+port              dir   width       notes
+================  ====  ==========  ====================================================
+clk_sys, rst_sys  in    1           rst_sys synchronous, active high
+s_valid           in    N_IN        bit i: input i has a record
+s_ready           out   N_IN        bit i: input i's record is taken at this edge
+s_data            in    32 x N_IN   input i in bits ``[32i+31:32i]``
+m_valid           out   1           flop; 0 from the first edge that samples rst_sys
+m_ready           in    1           sink ready
+m_data            out   32          flop; 0 after rst_sys; held while valid and not ready
+================  ====  ==========  ====================================================
+
+Parameter ``N_IN``, 1 to 8 (elaboration check).
+
+* ``load_slot = not m_valid or m_ready``: the output register takes a record
+  when it is empty or being emptied at this edge.
+* The grant goes to the lowest-numbered valid input; ``s_ready[i] =
+  load_slot and grant[i]``. At most one ``s_ready`` bit is high, and only for
+  a valid input.
+* With ``load_slot`` the register loads ``m_valid = any s_valid`` and the
+  granted input's data; without it, the register holds. So the grant cannot
+  change the output while ``m_valid`` is high and ``m_ready`` low, and a
+  sink that is always ready sees one record a cycle.
+* ``m_valid`` and ``m_data`` are flop outputs: no path runs from ``m_ready``
+  or any ``s_*`` input to them. ``s_ready`` is combinational from
+  ``m_valid``, ``m_ready`` and ``s_valid``.
+* A record is never dropped or duplicated: each handshake on input i puts
+  exactly that record into the register, and each output handshake removes
+  one.
+
+A block puts the source that can only drop (a clock-domain FIFO that cannot
+be held back, a guard with one pending slot) above its config records, which
+wait without loss.
+
+Config front end (vox_cfg_front)
+================================
+
+The part of every block's config controller that is the same in every
+block: the input register, the word decode, COMMIT and DISCARD, the poison
+flag, the reject checks in their order, the commit count and the record
+register with its READBACK, COMMIT and CFG_ERROR records. The block keeps its
+own field table (which index names what, which values are legal, what a
+READ returns), its shadow and active sets, its commit rule and its own
+commands.
+
+::
+
+   s_cfg --> [ input register ] --> decode --> word_* ------------------> block field table
+                     |                                                        |
+                     |     field_ok, value_ok, value_low, read_value,        |
+                     |     refuse_code, word_hold  <--------------------------+
+                     v
+             checks in order --> write_en, commit_en, reload_en, command_en --> block shadow/active
+                     |
+                     +--> [ record register ] --> m_rec
+
+=================  ====  =====  ==============================================================
+port               dir   width  notes
+=================  ====  =====  ==============================================================
+clk_sys, rst_sys   in    1      rst_sys synchronous, active high
+s_cfg_valid        in    1
+s_cfg_ready        out   1      a gate of flops and of the block's inputs below
+s_cfg_data         in    32
+word_valid         out   1      a word waits in the input register
+word_index         out   8      ``[31:24]`` of that word
+word_value         out   24     ``[23:0]``
+word_is_read       out   1      index bit 7
+word_is_shadow     out   1      READ with index bit 6 (a shadow READ)
+word_field         out   6      ``index[5:0]``: the field of a write or READ
+word_is_command    out   1      a write with index bit 6: COMMIT, DISCARD or a block command
+field_ok           in    1      block: the index names something for this access (see below)
+value_ok           in    1      block: the value fits the field or the command
+value_low          in    1      block: a write below the field's minimum (code 3)
+read_value         in    20     block: what a READ of this index returns
+refuse_code        in    20     block: nonzero refuses a COMMIT or a block command with it
+word_hold          in    1      block: the word cannot be applied at this edge
+write_en           out   1      strobe: an accepted write; the block writes ``word_field``
+commit_en          out   1      strobe: the block copies its whole shadow into its active set
+reload_en          out   1      strobe: the block copies its active set into its shadow
+command_en         out   1      strobe: an accepted block command (index 0x42 .. 0x7F)
+poisoned           out   1      flop: the shadow is poisoned
+commit_count       out   20     flop: the count of the last COMMIT record, for a READ
+m_rec_valid        out   1      flop
+m_rec_ready        in    1
+m_rec_data         out   32     flop; held while valid and not ready
+=================  ====  =====  ==============================================================
+
+The block's inputs are combinational from ``word_*`` and the block's own
+flops; they matter only while ``word_valid`` is high.
+
+What the front end decides itself, and what it asks the block:
+
+==================  ============================  ========================================
+word                index / value check           by
+==================  ============================  ========================================
+COMMIT 0x40         value 0                       front end; ``field_ok`` ignored
+DISCARD 0x41        value 0                       front end; ``field_ok`` ignored
+block command       ``field_ok``, ``value_ok``    block (0x42 .. 0x7F)
+write 0x00 .. 0x3F  ``field_ok``, ``value_ok``,   block
+                    ``value_low``
+READ 0x80 .. 0xFF   ``field_ok``; value 0         block says which fields can be read from
+                                                  which set; the front end checks the value
+==================  ============================  ========================================
+
+Checks, in this order; the first that fails gives the word's error code:
+
+1. bad index: ``not field_ok`` (not for COMMIT and DISCARD);
+2. bad value: a READ, COMMIT or DISCARD with a nonzero value, or ``not
+   value_ok`` for a write or a block command;
+3. below minimum: ``value_low`` for a write;
+4. poisoned: a COMMIT while ``poisoned`` (code 5);
+5. refused: a COMMIT or a block command with ``refuse_code`` nonzero, with
+   that code (4 locked, or the block's own).
+
+* A word rejected by checks 1 to 3 sends CFG_ERROR, changes nothing in the
+  block and sets the poison.
+* A poisoned COMMIT sends CFG_ERROR 5, pulses ``reload_en`` and clears the
+  poison. DISCARD pulses ``reload_en`` and clears the poison without a record.
+* A COMMIT that passes every check pulses ``commit_en``, increments the
+  commit count (20 bits, wraps) and sends COMMIT with tag 0 and the new
+  count. A refused COMMIT sends CFG_ERROR with ``refuse_code`` and keeps the
+  shadow and the poison as they are.
+* An accepted write pulses ``write_en`` and sends nothing. An accepted block
+  command pulses ``command_en`` and sends nothing (a command that has a
+  result reports it through a record source of the block's own). A refused
+  block command sends CFG_ERROR with ``refuse_code``.
+* An accepted READ sends READBACK with tag ``index[6:0]`` and
+  ``read_value``, and changes nothing.
+* Every word produces at most one record; a CFG_ERROR's tag is
+  ``index[6:0]``.
+
+Pipeline and ready. A word enters the input register on its handshake (edge
+*h*) and applies at the first later edge at which ``word_hold`` is low: the
+strobes are high in the cycle before that edge and its record enters the
+record register at it. With ``word_hold`` low the word applies at h + 1.
+
+``s_cfg_ready = accept_enable and not record_valid and not (word_valid and
+(the word makes a record or word_hold))``. ``accept_enable`` is a flop
+cleared by rst_sys and set on every edge without it, so ready is low from the
+first edge that samples rst_sys until one edge after its release. A word is
+taken only when its record, if any, finds the record register free when it
+applies; writes flow at one a cycle; a word that makes a record holds ready
+low until the record is taken; no record is ever dropped. A handshake at an
+edge that samples rst_sys is void.
+
+rst_sys clears the input register, the poison, the commit count and the record
+register; the block resets its own sets.
+
+Asynchronous FIFO (vox_async_fifo)
+==================================
+
+``2^ADDR_WIDTH`` entries of ``WIDTH`` bits from a write clock that cannot be
+held back to a read clock; Gray pointers, each bit through a
+``vox_sync_bit``; storage in ``vox_regfile``. The read side's synchronous
+reset ``rd_rst`` is registered and resets the write side asynchronously
+through ``vox_reset_sync`` (``wr_rst``, released on the write clock), so
+both sides always reset together.
+
+``wr_full`` reads 1 while the write side is in reset (``wr_rst`` high) as
+well as when the FIFO holds ``2^ADDR_WIDTH`` words: a write then is refused,
+exactly as on a full FIFO, and never lost without a word to the producer.
+A producer that marks lost on a refused write therefore reports writes
+attempted during a reset of the read side in its next record.
+
+Level synchronizer, reset synchronizer, register file
+=====================================================
+
+* ``vox_sync_bit``: ``STAGES`` flops (2 or more) on ``clk``, not reset; the
+  only place a level enters another clock domain.
+* ``vox_reset_sync``: asserts ``rst_out`` at once on ``rst_in``, releases it
+  after ``STAGES`` edges of ``clk``.
+* ``vox_regfile``: write on ``wclk`` with ``we``, ``waddr``, ``wdata``;
+  combinational read at ``raddr``; flops below 4,096 bits.
