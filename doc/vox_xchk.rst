@@ -8,8 +8,10 @@ output pin follows the channels only while both agree on it; a pin on which
 they disagree takes its configured safe value and enable on the next clock
 edge, before any fault is declared. A leaky-bucket discrepancy counter decides
 when disagreement is a fault; the fault latch then puts every pin in its safe
-state until rst_sys. A comparator self-test proves, on command, that the
-comparator sees a disagreement on a chosen pin. The block runs on clk_sys
+state until rst_sys. A comparator self-test proves that the comparator sees
+a disagreement on a pin: on command for a chosen pin, and, with
+SELFTEST_PERIOD set, by a hardware sweep that tests pin 0, 1, ... in turn
+with no software. The block runs on clk_sys
 alone, is configured over a valid/ready word stream and reports over a
 valid/ready record stream, in the formats every vox block shares.
 
@@ -35,9 +37,10 @@ Block diagram
                      stage-1 flops: flags,  |  +--mismatch_any_reg    |
                      B values               v         v               |
                                   selftest --fail--> bucket --fault--> fault
-                                     ^  |               |  |  (counter, latch)
-                       start, pin    |  +--rec--+   rec-+  +--count, cause
-                                     |          v          v          |
+                         (injector, sweep)              |  |  (counter, latch)
+       start, pin, SELFTEST_PERIOD   ^  |  rec ---+  rec-+  +--count, cause
+       (up); busy, sweep count       |  |         v     v             |
+       (down)                        |  v         v                   |
   s_cfg ----------------------> cfg_ctrl --rec--> evt_arb --> m_evt   |
                                  | weight, limit, fault_level  <------+
                                  +--> bucket           safe set --> compare
@@ -84,6 +87,8 @@ RESET_SAFE_O             all 0     N_PINS bits         -
 RESET_SAFE_OE            all 0     N_PINS bits         -
 RESET_MISMATCH_WEIGHT    4         1 .. 255            yes
 RESET_FAULT_LIMIT        32        1 .. 65535          yes, and >= RESET_MISMATCH_WEIGHT
+RESET_SELFTEST_PERIOD    0         0, or 7 .. 65535    yes (0: sweep off; see
+                                                       `Self-test sweep`_)
 =======================  ========  ==================  =====================================
 
 An illegal setting instances a module named after the broken rule
@@ -167,15 +172,24 @@ The counter acts on them at edge n + 1. The cost is one cycle between a
 disagreement and the counter (and the fault); the pin itself goes safe at
 edge n, before the stage.
 
+The counter counts the compare at edge n as disagreeing, ``disc_seen``, when
+``mismatch_any`` is 1 *or* some stage-1 flag ``diff_o[p]`` or ``diff_oe[p]``
+is 1 on a pin p that is not the injected one (the self-test's check mask).
+In a working block the two are the same; taking either means that a flag
+flop or a comparator XOR stuck at 1 on any pin is counted at every compare
+(and latches the fault, see `What the counter catches`_), and that one
+stuck-at-0 on the path into ``mismatch_any`` or on the reduction of the
+flags does not stop the counting. Both paths start at flops.
+
 Discrepancy counter and fault latch
 ===================================
 
 A 16-bit counter *C* (reset 0) with the active MISMATCH_WEIGHT *W* (1 ..
-255) and FAULT_LIMIT *L* (1 .. 65535, L >= W). At edge n + 1, from the
-stage-1 ``mismatch_any`` of the compare at edge n:
+255) and FAULT_LIMIT *L* (1 .. 65535, L >= W). At edge n + 1, from
+``disc_seen`` of the compare at edge n (see `Pipeline stage`_):
 
 =====================  ============================================
-mismatch_any           C after edge n + 1
+disc_seen              C after edge n + 1
 =====================  ============================================
 1                      min(C + W, 65535)   (saturating)
 0                      max(C - 1, 0)       (floor 0)
@@ -207,54 +221,127 @@ an older one.
 Comparator self-test
 ====================
 
-A SELFTEST word (index 0x42, value = pin number *k*) that is accepted at
-handshake edge h (see `Pipeline and ready`_) runs:
+One injector serves two sources: a SELFTEST word (index 0x42, value = pin
+number *k*), and the sweep, which tests pin 0, 1, ... N_PINS - 1 in turn
+every SELFTEST_PERIOD edges (`Self-test sweep`_). Either *starts* a
+self-test on pin k at a *start edge* s; from there both run alike:
 
 =========  =====================================================================
 edge       what happens
 =========  =====================================================================
-h + 1      the word is applied: the injector loads a one-hot mask for pin k
-h + 2      the compare at h + 2 sees A's o and oe of pin k inverted from B's:
-           (``a_o[k]``, ``a_oe[k]``) := (not ``b_o[k]``, not ``b_oe[k]``). The
-           output flops of pin k hold; ``mismatch_any`` leaves pin k out; the
-           stage-1 flags load pin k's injected flags and the real flags of the
-           other pins (0 for an invalid compare)
-h + 3      check: **pass** if ``diff_o[k]`` and ``diff_oe[k]`` are 1 and no
-           other pin's ``diff_o`` or ``diff_oe`` is 1; else **fail**. The
-           SELFTEST_PASS or SELFTEST_FAIL record enters the self-test slot. On
-           fail the fault latches at h + 3 (cause bit 1)
+s          start: the injector loads a one-hot mask for pin k (a SELFTEST word
+           accepted at handshake edge h starts at its apply edge, s = h + 1;
+           see `Pipeline and ready`_)
+s + 1      the injected compare: it sees A's o and oe of pin k inverted from
+           B's: (``a_o[k]``, ``a_oe[k]``) := (not ``b_o[k]``, not ``b_oe[k]``).
+           The output flops of pin k hold; ``mismatch_any`` leaves pin k out;
+           the stage-1 flags load pin k's injected flags and the real flags of
+           the other pins (0 for an invalid compare)
+s + 2      check: **pass** if ``diff_o[k]`` and ``diff_oe[k]`` are both 1,
+           else **fail**. The other pins' flags are not judged. A commanded
+           self-test makes SELFTEST_PASS or SELFTEST_FAIL; a sweep check makes
+           SELFTEST_FAIL only when it fails (and a SWEEP record when it
+           completes a sweep). On fail the fault latches at s + 2 (cause
+           bit 1)
 =========  =====================================================================
 
 * The injection reaches only the comparator's view. No output changes
   because of it (pin k holds for that one edge, unless the fault latches),
-  and the counter never sees pin k at edge h + 2.
-* A real disagreement on another pin at edge h + 2 fails the self-test: the
-  check cannot tell it from an injection that reached the wrong pin, and
-  failing is the safe reading. That disagreement also counts in the counter
-  as usual. Run the self-test while the channels agree.
-* A real disagreement on pin k at edge h + 2 is not seen (the injection
-  replaces A's view of pin k for that edge), and pin k holds its output from
-  edge h + 1. This is the self-test's one-edge blind spot.
-* Rate bound: the self-test is *busy* from the apply edge h + 1 to
-  SELFTEST_COOLDOWN = 4 edges after its check edge (through edge h + 7). A
-  SELFTEST applied while busy is refused: CFG_ERROR with code 7 (self-test
-  busy), tag 0x42, no injection, no poison (the word is well formed; the
-  shadow is untouched). So the next injection is at edge h + 9 at the
-  earliest: at most one injected compare in every SELFTEST_PERIOD = 7 edges,
-  and every pin is compared at at least 6 of every 7 edges, whatever
-  s_cfg carries. A real disagreement on pin k therefore still reaches the
-  counter (at weight W per compare, at least 6 compares in 7) and the
-  output stage. A SELFTEST is also run while the fault is latched (its
-  record still tells whether the comparator works).
+  and the counter never sees pin k at the injected compare: neither
+  ``mismatch_any`` nor ``disc_seen`` includes it.
+* The self-test judges its own pin only. A real disagreement on another pin
+  at the injected compare neither fails nor passes it: that pin goes safe
+  and the counter counts the compare, exactly as at any other edge (the
+  record's value bit 2 says that another pin was flagged). So a transient
+  disagreement at an injection edge is left to the leaky bucket, as
+  everywhere else.
+* A real disagreement on pin k at the injected compare is not seen (the
+  injection replaces A's view of pin k for that edge), and pin k holds its
+  output from edge s. This is the self-test's one-edge blind spot.
+* Busy: the injector is *busy* in the cycles before edges s + 1 .. s + 6,
+  that is from the start edge to SELFTEST_COOLDOWN = 4 edges after the
+  check edge. No self-test starts while it is busy: the next start is at
+  edge s + 7 at the earliest, so injected compares are at least
+  SELFTEST_MIN_PERIOD = 7 edges apart, whatever s_cfg carries and whatever
+  SELFTEST_PERIOD is. Every pin is compared at at least 6 of every 7 edges;
+  a real disagreement on pin k therefore still reaches the counter (at
+  weight W per compare, at least 6 compares in 7) and the output stage.
+* Sharing the injector. A SELFTEST applied at an edge whose previous cycle
+  shows the injector busy *or the sweep due* is refused: CFG_ERROR with code
+  7 (self-test busy), tag 0x42, no injection, no poison (the word is well
+  formed; the shadow is untouched). The sweep starts at the first edge at
+  which it is due and the injector is not busy. So the two never start at
+  the same edge, a commanded self-test can delay a due sweep start by at
+  most 6 edges, and the sweep never has to wait for s_cfg. Both are a
+  function of flops, so ``s_cfg_ready`` still comes from flops only.
+* A self-test (commanded or sweep) also runs while the fault is latched;
+  its record still tells whether the comparator works.
 
-Covered: the pin-number decode, pin k's view multiplexer selecting the
-injected value, pin k's two comparator XORs producing 1, the flag gating,
-pin k's flag flops, the check logic, and (while the other pins agree) the
-absence of crosstalk from the injection into any other pin's flag. Not
-covered: the view multiplexer's A path and the XORs producing 0 for equal
-inputs (ordinary operation shows that every cycle), the OR reduction into
-``mismatch_any``, the counter, the fault latch and pin k's output
-multiplexer (the hold overrides it).
+Self-test sweep
+---------------
+
+SELFTEST_PERIOD *P* is a field of the active set (index 0x22, reset
+RESET_SELFTEST_PERIOD): 0 turns the sweep off; otherwise P >= 7 (code 3 for
+1 .. 6, which the busy rule could not honour).
+
+* *wait* is the number of edges since the last sweep start or since the
+  last edge that sampled rst_sys, whichever is later, saturating at 65535:
+  in the cycle before edge e it is e - x for that edge x.
+* The sweep is *due* in a cycle when P (active set, same cycle) is not 0 and
+  wait >= P. It starts at the first edge whose previous cycle shows it due
+  and the injector not busy; while the injector is busy it stays due (wait
+  keeps counting).
+* The *sweep pin* is 0 after rst_sys. A sweep start injects on the sweep pin
+  and advances it: to 0 after N_PINS - 1, else by one. Commanded self-tests
+  do not move it, and it keeps its value while the sweep is off (turning it
+  on again resumes at that pin).
+* With no commanded self-test the sweep starts at edges r + P, r + 2P, ...
+  after rst_sys at edge r, on pins 0, 1, ..., N_PINS - 1, 0, ...: every
+  pin's comparator is tested once in every N_PINS x P edges; with
+  commanded self-tests, once in every N_PINS x (P + 6) edges at most.
+* A sweep check on pin N_PINS - 1 *completes a sweep*: at that check edge
+  the sweep count (20 bits, wraps; 0 after rst_sys; read at index 0x33)
+  increments and a SWEEP record is made with the new count. Its tag bit 0
+  says that one or more sweep checks failed since the previous completed
+  sweep (or since rst_sys), this one included.
+* A sweep check that fails makes SELFTEST_FAIL (value bit 3 = 1) and
+  latches the fault like any failed self-test. A passing sweep check makes
+  no record.
+* A COMMIT that changes P acts from the next cycle on; wait is not
+  restarted, so a lower P may make the sweep due at once. P = 0 stops new
+  starts; a self-test already started completes.
+* At P = 7 the injector is never free at a due edge: the sweep takes every
+  seventh edge and every SELFTEST is refused with code 7. Leave room for
+  commanded self-tests with P >= 14.
+
+What the counter catches
+------------------------
+
+Each pin's flags are checked in both directions. A stuck-at-0 anywhere
+from pin k's view multiplexer to its flag flops fails pin k's self-test,
+within N_PINS x (P + 6) edges with the sweep on. A stuck-at-1 on a pin's
+comparator XOR or flag flop makes ``disc_seen`` 1 at every compare but
+that pin's own injected compares (at most one in 7 edges), so the counter
+sees it as a persistent disagreement and latches the fault (E = n +
+ceil(L / W) from an empty counter if no injection of that pin falls in
+between; with a stuck XOR the pin is also safe from the first compare). The
+self-test does not judge the other pins' flags: a passing self-test of pin
+k says nothing about them, and their stuck-at-1 is the counter's to find.
+
+Coverage
+--------
+
+Covered by a self-test of pin k: the pin-number decode (the command's or
+the sweep pin's), pin k's view multiplexer selecting the injected value,
+pin k's two comparator XORs producing 1, the flag gating, pin k's flag
+flops and the check logic. Covered by the counter: a stuck-at-1 on any pin's
+XOR or flag (above). Not covered: the view multiplexer's A path and the
+XORs producing 0 for equal inputs (ordinary operation shows that every
+cycle), crosstalk from the injection into another pin's flag (it shows as
+a disagreement on that pin: safe output for one edge and counted), a
+stuck-at-0 in one of the two paths into ``disc_seen`` (the other keeps
+counting), the counter, the fault latch and pin k's output multiplexer (the
+hold overrides it).
 
 What it relies on: each pin's two XORs are one instance of
 ``vox_xchk_pin_compare`` (rtl/vox_xchk_pin_compare.v) and the view
@@ -281,13 +368,16 @@ type  name           source      tag              value
 5     COMMIT         cfg         0                commit count after this commit
 6     CFG_ERROR      cfg         index[6:0]       error code
 7     READBACK       cfg         index[6:0]       active or shadow value, STATUS, a count
+8     SWEEP          selftest    [0] a sweep      sweep count after this sweep
+                                 check failed
 ====  =============  ==========  ===============  ==============================
 
 MISMATCH (first disagreement) is made at edge n + 1 for the compare at edge
-n when ``mismatch_any`` is 1, C is 0 before edge n + 1 and the fault is not
+n when ``disc_seen`` is 1, C is 0 before edge n + 1 and the fault is not
 latched: the first disagreeing compare after the counter was empty. It
-describes the lowest-numbered disagreeing pin *p* (the injected pin left
-out):
+describes the lowest-numbered flagged pin *p* (the injected pin left out;
+pin 0 with both flags 0 if only ``mismatch_any`` is 1, which a working
+block never shows):
 
 ========  ===========================================================
 value     MISMATCH
@@ -309,7 +399,7 @@ failed (both may be set), bits 6:2 = 0. FAULT value bits [19:16] are 0. One
 FAULT record is made per fault latch, that is at most one per rst_sys.
 
 SELFTEST_PASS and SELFTEST_FAIL have one layout (a pass is exactly
-``[2:0]`` = 011):
+``[1:0]`` = 11; bit 2 is information, not judged):
 
 ========  ===========================================================
 value     SELFTEST_PASS / SELFTEST_FAIL
@@ -317,18 +407,28 @@ value     SELFTEST_PASS / SELFTEST_FAIL
 [0]       ``diff_o[k]`` seen at the check
 [1]       ``diff_oe[k]`` seen at the check
 [2]       another pin's ``diff_o`` or ``diff_oe`` seen at the check
-[7:3]     0
+          (a real disagreement, counted by the counter)
+[3]       the self-test was a sweep check (0: a SELFTEST word)
+[7:4]     0
 [15:8]    pin k
 [19:16]   0
 ========  ===========================================================
+
+SWEEP is made at the check edge that completes a sweep (`Self-test
+sweep`_): tag bit 0 = one or more sweep checks failed since the previous
+completed sweep, this one included; tag bits 6:1 = 0; value = the sweep
+count after this sweep (20 bits).
 
 Record path
 -----------
 
 * **bucket** holds one MISMATCH slot and one FAULT slot; when both are full
   the MISMATCH record, always the older, is offered first. **selftest**
-  holds one slot. **cfg** holds one record register and never drops: it
-  holds ``s_cfg_ready`` low instead (as in vox_scan).
+  holds one result slot (SELFTEST_PASS, SELFTEST_FAIL) and one SWEEP slot;
+  when both are full the older is offered first, and at a check edge that
+  makes both, the result counts as the older. **cfg** holds one record
+  register and never drops: it holds ``s_cfg_ready`` low instead (as in
+  vox_scan).
 * A slot whose record evt_arb takes at an edge is free for a new record at
   that same edge. A new MISMATCH or self-test record that finds its slot
   full is dropped and sets its source's sticky lost flag; the next record
@@ -337,7 +437,9 @@ Record path
   per rst_sys and so never drops. At the latching edge the MISMATCH of the
   same edge, if any, counts as the older: it takes a pending lost flag if it
   enters its slot, and if it is dropped the FAULT record carries lost = 1.
-  Config records carry lost = 0.
+  The selftest source does the same with its result (older) and SWEEP
+  records of one edge, and a SWEEP record that finds its slot full is
+  dropped and sets the flag too. Config records carry lost = 0.
 * **Lost rule.** lost = 1 on a record means that one or more records of the
   same source were dropped since that source's previous record.
 * evt_arb: fixed priority bucket > selftest > cfg into registered
@@ -362,19 +464,21 @@ index              field                             value bits  rule
 0x10 + b           safe_oe, pins 16b .. 16b+15       [15:0]      b < ceil(N_PINS/16)
 0x20               MISMATCH_WEIGHT                   [7:0]       >= 1
 0x21               FAULT_LIMIT                       [15:0]      >= 1
+0x22               SELFTEST_PERIOD                   [15:0]      0, or >= 7
 0x30               STATUS (read only)                see below   READ only
 0x31               commit count (read only)          [19:0]      READ only
 0x32               counter C (read only)             [15:0]      READ only
+0x33               sweep count (read only)           [19:0]      READ only
 0x40               COMMIT                            0           -
 0x41               DISCARD: shadow <- active         0           -
 0x42               SELFTEST of pin k                 [7:0] = k   k < N_PINS
-0x80 + field       READ of the active value          0           any field 0x00 .. 0x32 above
-0xC0 + field       READ of the shadow value          0           any field 0x00 .. 0x21 above
+0x80 + field       READ of the active value          0           any field 0x00 .. 0x33 above
+0xC0 + field       READ of the shadow value          0           any field 0x00 .. 0x22 above
 =================  ================================  ==========  =========================
 
-The safe set (both bank groups), MISMATCH_WEIGHT and FAULT_LIMIT are one
-shadow set. A write to 0x30 .. 0x32 is a bad index; a shadow READ of them
-(0xF0 .. 0xF2) is a bad index. Bits of a bank word that name pins at or
+The safe set (both bank groups), MISMATCH_WEIGHT, FAULT_LIMIT and
+SELFTEST_PERIOD are one shadow set. A write to 0x30 .. 0x33 is a bad index;
+a shadow READ of them (0xF0 .. 0xF3) is a bad index. Bits of a bank word that name pins at or
 beyond N_PINS are outside the field and must be 0. All other indices are
 unknown.
 
@@ -388,9 +492,10 @@ STATUS    meaning
 [19:4]    0
 ========  ===================================================================
 
-STATUS and the two counts are sampled in the cycle before the edge that
+STATUS and the three counts are sampled in the cycle before the edge that
 applies the READ (edge h + 1). The commit count is that of the last COMMIT
-record (0 after rst_sys).
+record (0 after rst_sys); the sweep count is that of the last completed
+sweep, whether or not its SWEEP record was dropped (0 after rst_sys).
 
 Checks, in this order; the first that fails gives the word's error code:
 
@@ -401,13 +506,14 @@ code  name                cause
                           write of a read-only field, shadow READ of a read-only field
 2     bad value           nonzero bits outside the field (COMMIT, DISCARD, READ: any
                           bit); SELFTEST with bits [23:8] set or k >= N_PINS
-3     value below min.    MISMATCH_WEIGHT = 0 or FAULT_LIMIT = 0
+3     value below min.    MISMATCH_WEIGHT = 0, FAULT_LIMIT = 0, or SELFTEST_PERIOD
+                          1 .. 6 (below SELFTEST_MIN_PERIOD; 0 is legal, sweep off)
 5     poisoned            COMMIT after a rejected word
 4     locked              COMMIT while the output stage is forced safe (``force_safe``:
                           the fault latched, or latching at this edge)
 6     limit below weight  COMMIT with shadow FAULT_LIMIT < shadow MISMATCH_WEIGHT
-7     self-test busy      SELFTEST while a self-test runs or cools down (see
-                          `Comparator self-test`_); no poison
+7     self-test busy      SELFTEST while a self-test runs or cools down, or while
+                          the sweep is due (see `Comparator self-test`_); no poison
 ====  ==================  =============================================================
 
 * Writes go to the shadow set and make no record. An accepted SELFTEST makes
@@ -432,12 +538,13 @@ code  name                cause
 * READ sends READBACK with tag = ``index[6:0]`` and value = the active or
   shadow value (bank bits beyond N_PINS read 0). READ changes nothing.
 * rst_sys loads both sets from RESET_SAFE_O, RESET_SAFE_OE,
-  RESET_MISMATCH_WEIGHT and RESET_FAULT_LIMIT and clears the poison and
-  the commit count.
+  RESET_MISMATCH_WEIGHT, RESET_FAULT_LIMIT and RESET_SELFTEST_PERIOD and
+  clears the poison and the commit count.
 
 An active set committed at edge x is used by the output flops from edge x + 1
-(the safe values) and by the counter from edge x + 1 (W and L; that update
-acts on the compare at edge x).
+(the safe values), by the counter from edge x + 1 (W and L; that update
+acts on the compare at edge x) and by the sweep from edge x + 1 (P decides
+whether the sweep is due in the cycle before edge x + 1).
 
 Pipeline and ready
 ------------------
@@ -459,7 +566,11 @@ reset               kind                        resets
 rst_sys high        clk_sys, synchronous        out_o/out_oe (RESET_SAFE_O/OE), fault (0),
                                                 fault cause (0), counter (0), stage-1
                                                 flops (0), skew valid line (0),
-                                                injector and check masks (0), config
+                                                injector and check masks (0), busy
+                                                and cool-down (0), sweep wait (as if
+                                                a sweep started at this edge), sweep
+                                                pin (0), sweep count (0), sweep
+                                                failed flag (0), config
                                                 sets (parameters), poison (0), commit
                                                 count (0), input register, record
                                                 slots and registers (empty), lost flags
@@ -486,6 +597,11 @@ Integration requirements
   synchronizer wrappers), and a flow that restructures logic after synthesis
   must not flatten it either. A ``keep`` on the view nets is not enough: it
   keeps the net, not its use.
+* The sweep is off unless RESET_SELFTEST_PERIOD or a committed
+  SELFTEST_PERIOD turns it on. Choose P so that N_PINS x P edges meet the
+  system's diagnostic test interval (16 pins at P = 1000 and 400 MHz: every
+  pin once in 40 us), and P >= 14 if commanded SELFTESTs must also get
+  through.
 * Feed ``out_o``/``out_oe`` to vox_scan's ``core_o``/``core_oe`` with the same
   N_PINS = N_BIDIR; vox_scan's own safe set then applies on a stall trip, this
   one on a disagreement or fault.
@@ -512,12 +628,13 @@ bucket        in mismatch_any, diff_o, diff_oe, stage_b_o, stage_b_oe, check_mas
 pin_compare   one per pin, combinational: in view_o, view_oe, b_o, b_oe; out raw_o,
               raw_oe
               (the XORs; kept as its own hierarchy by synthesis)
-selftest      in selftest_start, selftest_pin[8], diff_o, diff_oe; out inject_mask,
-              check_mask (flops), selftest_fail (at the check edge), selftest_busy
-              (from flops); m_rec valid/ready/data
+selftest      in selftest_start, selftest_pin[8], sweep_period[16], diff_o, diff_oe;
+              out inject_mask, check_mask (flops), selftest_fail (at the check edge),
+              selftest_busy (busy or the sweep due; from flops), sweep_count[20]
+              (flops); m_rec valid/ready/data
 cfg_ctrl      s_cfg valid/ready/data; in fault, force_safe, fault_cause, disc_count,
-              selftest_busy; out safe_o, safe_oe, weight, limit, fault_level (active
-              set, flops), selftest_start,
+              selftest_busy, sweep_count; out safe_o, safe_oe, weight, limit,
+              fault_level, sweep_period (active set, flops), selftest_start,
               selftest_pin (from the input register); m_rec valid/ready/data
 evt_arb       s_bucket, s_selftest, s_cfg_rec valid/ready/data; m_evt valid/ready/data
 ============  ==================================================================================
@@ -541,8 +658,13 @@ simulation with ``--assert`` and never synthesized:
   exactly at the edge whose new count reaches L (or a failed check) and
   never falls without rst_sys; one FAULT record per latch;
 * one injection at a time per edge, never onto an output, never into the
-  counter; check edge exactly one after the injection; no start while busy
-  and at most one injection in SELFTEST_PERIOD edges;
+  counter; check edge exactly one after the injection; no start while busy,
+  never a commanded and a sweep start at one edge, at most one injection in
+  SELFTEST_MIN_PERIOD edges; the check judges the injected pin's flags only;
+  the sweep starts exactly when due and free, on the sweep pin, which steps
+  0 .. N_PINS - 1; one SWEEP record per completed sweep, with the count;
+* the counter counts exactly ``disc_seen`` (``mismatch_any`` or a stage-1
+  flag outside the check mask);
 * the active set changes only whole and in a commit cycle, never while
   ``fault`` or ``force_safe``; FAULT_LIMIT >= MISMATCH_WEIGHT >= 1 in the active set;
 * valid/ready rules on s_cfg, m_evt and the internal record streams; fixed
