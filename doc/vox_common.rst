@@ -109,6 +109,9 @@ value_low          in    1      block: a write below the field's minimum (code 3
 read_value         in    20     block: what a READ of this index returns
 refuse_code        in    20     block: nonzero refuses a COMMIT or a block command with it
 word_hold          in    1      block: the word cannot be applied at this edge
+word_ok            out   1      the word passes every check below (combinational; for ``word_hold``)
+commit_ack_valid   in    1      block: its applied COMMIT completed; held until taken (COMMIT_ACK 1)
+commit_ack_ready   out   1      the COMMIT record of that acknowledge enters the record register
 write_en           out   1      strobe: an accepted write; the block writes ``word_field``
 commit_en          out   1      strobe: the block copies its whole shadow into its active set
 reload_en          out   1      strobe: the block copies its active set into its shadow
@@ -121,7 +124,16 @@ m_rec_data         out   32     flop; held while valid and not ready
 =================  ====  =====  ==============================================================
 
 The block's inputs are combinational from ``word_*`` and the block's own
-flops; they matter only while ``word_valid`` is high.
+flops; they matter only while ``word_valid`` is high. ``word_hold`` may also
+use ``word_ok`` and the block's inputs (a command that waits for a channel
+only when it is accepted); no front-end output depends on ``word_hold``
+except the strobes, ``s_cfg_ready`` and the record register, so there is no
+loop.
+
+Parameter ``COMMIT_ACK``, 0 or 1 (elaboration check), default 0: 0 sends
+the COMMIT record when the COMMIT applies; 1 sends it when the block
+acknowledges the commit later (a block whose active set lives in another
+clock domain, see `COMMIT acknowledged later`_).
 
 What the front end decides itself, and what it asks the block:
 
@@ -163,11 +175,16 @@ Checks, in this order; the first that fails gives the word's error code:
   ``read_value``, and changes nothing.
 * Every word produces at most one record; a CFG_ERROR's tag is
   ``index[6:0]``.
+* ``word_ok``: the word in the input register passes checks 1 to 5 (a
+  poisoned COMMIT does not). A word that makes a record is one with
+  ``word_ok`` low, a READ, or (COMMIT_ACK 0) a COMMIT.
 
 Pipeline and ready. A word enters the input register on its handshake (edge
-*h*) and applies at the first later edge at which ``word_hold`` is low: the
-strobes are high in the cycle before that edge and its record enters the
-record register at it. With ``word_hold`` low the word applies at h + 1.
+*h*) and applies at the first later edge at which ``word_hold`` is low (and,
+for a word that makes a record, no acknowledged COMMIT takes the record
+register at that edge): the strobes are high in the cycle before that edge
+and its record enters the record register at it. With ``word_hold`` low the
+word applies at h + 1.
 
 ``s_cfg_ready = accept_enable and not record_valid and not (word_valid and
 (the word makes a record or word_hold))``. ``accept_enable`` is a flop
@@ -180,6 +197,21 @@ edge that samples rst_sys is void.
 
 rst_sys clears the input register, the poison, the commit count and the record
 register; the block resets its own sets.
+
+COMMIT acknowledged later
+-------------------------
+
+With ``COMMIT_ACK = 1`` a COMMIT that passes every check pulses
+``commit_en`` and sends nothing when it applies; the block starts its commit
+(for example sends the set to another clock domain) and raises
+``commit_ack_valid`` when it completes, holding it until
+``commit_ack_ready``. ``commit_ack_ready = not record_valid``: at that edge
+the commit count increments and COMMIT with tag 0 and the new count enters
+the record register, before any word's record (a word that makes a record
+waits one more edge). The block keeps one commit in flight at a time (its
+``word_hold`` holds the next COMMIT), so every acknowledge stands for one
+applied COMMIT. With ``COMMIT_ACK = 0``, ``commit_ack_valid`` is ignored and
+``commit_ack_ready`` is 0.
 
 Asynchronous FIFO (vox_async_fifo)
 ==================================
