@@ -811,8 +811,9 @@ Unit interfaces
 
 One module per file in ``rtl/``, prefix ``vox_scan_``. Shared constants are in
 ``rtl/vox_scan_defs.vh``, which includes the formats common to every vox block
-(``rtl/vox_defs.vh``). The wrappers and the asynchronous FIFO are common to
-every vox block and carry the prefix ``vox_``. The top level ``rtl/vox_scan.v``
+(``rtl/vox_defs.vh``). The wrappers, the asynchronous FIFO, the record
+arbiter and the config front end are common to every vox block and carry the
+prefix ``vox_`` (``doc/vox_common.rst``). The top level ``rtl/vox_scan.v``
 fixes every connection.
 
 ==============  ========  =====================================================================
@@ -839,13 +840,15 @@ stall_guard     clk_sys   in tck_activity, instr_extest, tap_tlr, stall_threshol
                           outputs); m_rec valid/ready/data
 cfg_ctrl        clk_sys   s_cfg valid/ready/data; in cfg_lock, guard_state[2], guard_owned,
                           stall_count[20]; out safe_o, safe_oe, stall_threshold[20];
-                          m_rec valid/ready/data
+                          m_rec valid/ready/data (the field table, sets and commit rule
+                          around one ``vox_cfg_front``, COMMIT_ACK 0, no word held)
 evt_src         TCK       in trst_n, wr_rst, tap_state, tap_tlr, tap_tlr_next, ir_value, wr_full;
                           out m_wr_valid, m_wr_data[22] (TCK word; write strobe on tck)
 evt_fifo        both      in rst_sys; out wr_rst (TCK); s_wr_valid/s_wr_data[22] (TCK, no
                           ready: TCK cannot wait), wr_full; m_rd valid/ready/data[32]
                           (clk_sys; the record built from the word)
-evt_arb         clk_sys   s_guard, s_fifo, s_cfg_rec valid/ready/data; m_evt valid/ready/data
+evt_arb         clk_sys   ``vox_evt_arb``, N_IN 3: s_valid/s_ready/s_data input 0 guard,
+                          1 event FIFO, 2 config; m_evt valid/ready/data
 vox_async_fifo  both      WIDTH, ADDR_WIDTH; in rd_rst (read clock); out wr_rst (write clock);
                           s_wr_valid/s_wr_data, wr_full; m_rd valid/ready/data
 vox_sync_bit    any       clk, d; q (STAGES flops, not reset)
@@ -942,9 +945,9 @@ unit's bound checker, so every simulation checks it too.
        edge that applies a COMMIT (0x40, value 0) with cfg_lock low and the
        shadow clean in the cycle before that edge, and then equals the whole
        shadow; such a COMMIT always lands
-     - cfg_ctrl, 16 and 20 pins
-     - smtbmc (yices)
-     - k = 12
+     - cfg_ctrl (with vox_cfg_front), 16 and 20 pins
+     - abc pdr
+     - unbounded
      - ``formal-cfg_ctrl-n16``, ``-n20``
    * - Each Gray pointer moves at most one bit an edge; no write into a full
        FIFO and no read of an empty one (port counts and pointers); the record
@@ -960,9 +963,10 @@ unit's bound checker, so every simulation checks it too.
      - unbounded
      - ``formal-evt_fifo-order``
    * - m_evt_valid and m_evt_data held until m_evt_ready; a granted record is
-       on the output one edge later; no record made up; the readies are the
-       fixed priority guard > FIFO > config into a free output register
-     - evt_arb
+       on the output one edge later; no record made up; at most one ready;
+       the readies are the fixed priority guard > FIFO > config (input 0 >
+       1 > 2) into a free output register
+     - vox_evt_arb, N_IN 3
      - abc pdr
      - unbounded
      - ``formal-evt_arb-prove``

@@ -99,4 +99,10 @@ module vox_scan_cfg_ctrl_props #(
 
 endmodule
 
-bind vox_scan_cfg_ctrl vox_scan_cfg_ctrl_props #(.N_BIDIR(N_BIDIR)) u_props (.*);
+// The poison lives in the common config front end.
+bind vox_scan_cfg_ctrl vox_scan_cfg_ctrl_props #(
+    .N_BIDIR(N_BIDIR)
+) u_props (
+    .*,
+    .poison_reg(poisoned)
+);

@@ -52,6 +52,8 @@ module vox_scan #(
   localparam integer MIN_IR_LEN = 3;
   localparam integer MAX_IR_LEN = EVT_VALUE_MSB - EVT_VALUE_LSB + 1;
   localparam integer MAX_STALL_CYCLES = (1 << STALL_COUNT_WIDTH) - 1;
+  // Record streams into evt_arb: guard, event FIFO, config.
+  localparam integer EVT_ARB_INPUTS = 3;
 
   // Elaboration-time parameter checks. Verilog-2005 has no $error in a
   // generate block, so an illegal setting instances a module that does not
@@ -309,21 +311,20 @@ module vox_scan #(
       .m_rd_data (fifo_rec_data)
   );
 
-  vox_scan_evt_arb u_evt_arb (
-      .clk_sys        (clk_sys),
-      .rst_sys        (rst_sys),
-      .s_guard_valid  (guard_rec_valid),
-      .s_guard_ready  (guard_rec_ready),
-      .s_guard_data   (guard_rec_data),
-      .s_fifo_valid   (fifo_rec_valid),
-      .s_fifo_ready   (fifo_rec_ready),
-      .s_fifo_data    (fifo_rec_data),
-      .s_cfg_rec_valid(cfg_rec_valid),
-      .s_cfg_rec_ready(cfg_rec_ready),
-      .s_cfg_rec_data (cfg_rec_data),
-      .m_evt_valid    (m_evt_valid),
-      .m_evt_ready    (m_evt_ready),
-      .m_evt_data     (m_evt_data)
+  // Input 0 highest: guard records report trips of the safety outputs;
+  // config records last, as their source waits without loss while the FIFO
+  // can only drop.
+  vox_evt_arb #(
+      .N_IN(EVT_ARB_INPUTS)
+  ) u_evt_arb (
+      .clk_sys(clk_sys),
+      .rst_sys(rst_sys),
+      .s_valid({cfg_rec_valid, fifo_rec_valid, guard_rec_valid}),
+      .s_ready({cfg_rec_ready, fifo_rec_ready, guard_rec_ready}),
+      .s_data ({cfg_rec_data, fifo_rec_data, guard_rec_data}),
+      .m_valid(m_evt_valid),
+      .m_ready(m_evt_ready),
+      .m_data (m_evt_data)
   );
 
 endmodule

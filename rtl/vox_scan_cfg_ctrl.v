@@ -1,7 +1,8 @@
 // Configuration controller: parses s_cfg words into a shadow set, commits the
 // shadow into the active safe set and stall threshold in one clk_sys cycle
 // when the guard allows it, reads back either set and the read-only STATUS
-// and counts, and reports COMMIT, CFG_ERROR and READBACK records.
+// and counts. The common vox_cfg_front holds the input and record registers,
+// the checks, the poison and the commit count; this unit is the field table.
 
 module vox_scan_cfg_ctrl #(
     parameter integer N_BIDIR = 16,
@@ -33,11 +34,9 @@ module vox_scan_cfg_ctrl #(
   // Pin vectors are widened to every addressable bank so that a bank select
   // is always in range; the bits beyond N_BIDIR are constant 0.
   localparam integer PADDED_PINS = CFG_MAX_BANKS * CFG_BANK_WIDTH;
-  localparam integer FIELD_WIDTH = EVT_TAG_MSB - EVT_TAG_LSB + 1;
   localparam integer RECORD_VALUE_WIDTH = EVT_VALUE_MSB - EVT_VALUE_LSB + 1;
   localparam integer WORD_VALUE_WIDTH = CFG_VALUE_MSB - CFG_VALUE_LSB + 1;
   localparam [STALL_COUNT_WIDTH-1:0] RESET_THRESHOLD = STALL_CYCLES[STALL_COUNT_WIDTH-1:0];
-  localparam [FIELD_WIDTH-1:0] COMMIT_TAG = 0;
 
   // The padding and the reset threshold rely on these ranges; the top level
   // checks them too, this keeps the unit safe when instanced alone.
@@ -51,20 +50,68 @@ module vox_scan_cfg_ctrl #(
     end
   endgenerate
 
-  // ------------------------------------------------------------ input register
-  reg word_valid_reg;
-  reg [31:0] word_reg;
+  // ------------------------------------------------------------ front end
+  wire [7:0] word_index;
+  wire [WORD_VALUE_WIDTH-1:0] word_value;
+  wire word_is_read;
+  wire word_is_shadow_read;
+  wire [5:0] word_field_index;
+  wire word_is_command;
+  wire field_ok;
+  wire value_ok;
+  wire value_low;
+  wire [RECORD_VALUE_WIDTH-1:0] read_value;
+  wire [RECORD_VALUE_WIDTH-1:0] refuse_code;
+  wire write_en;
+  wire commit_en;
+  wire reload_en;
+  wire poisoned;
+  wire [RECORD_VALUE_WIDTH-1:0] commit_count;
 
-  wire [7:0] word_index = word_reg[CFG_INDEX_MSB:CFG_INDEX_LSB];
-  wire [WORD_VALUE_WIDTH-1:0] word_value = word_reg[CFG_VALUE_MSB:CFG_VALUE_LSB];
-  wire word_is_read = word_index[CFG_READ_BIT];
-  // In a READ, index bit 6 selects the shadow set; in a write it marks the
-  // commands, which are not fields.
-  wire word_is_shadow_read = word_is_read && word_index[CFG_SHADOW_BIT];
-  wire word_names_field = word_is_read || !word_index[CFG_SHADOW_BIT];
-  // The record tag: the field, with bit 6 set for a shadow READ.
-  wire [FIELD_WIDTH-1:0] word_tag = word_index[FIELD_WIDTH-1:0];
-  wire [7:0] word_field = {2'b00, word_index[CFG_SHADOW_BIT-1:0]};
+  // The unit has no command of its own and never holds a word: every word
+  // applies one edge after its handshake.
+  vox_cfg_front #(
+      .COMMIT_ACK(0)
+  ) u_front (
+      .clk_sys         (clk_sys),
+      .rst_sys         (rst_sys),
+      .s_cfg_valid     (s_cfg_valid),
+      .s_cfg_ready     (s_cfg_ready),
+      .s_cfg_data      (s_cfg_data),
+      // Every word applies one edge after its handshake and makes its record
+      // then, so neither the word's presence nor its verdict is needed here.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .word_valid      (),
+      .word_ok         (),
+      .commit_ack_ready(),
+      .command_en      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .word_index      (word_index),
+      .word_value      (word_value),
+      .word_is_read    (word_is_read),
+      .word_is_shadow  (word_is_shadow_read),
+      .word_field      (word_field_index),
+      .word_is_command (word_is_command),
+      .field_ok        (field_ok),
+      .value_ok        (value_ok),
+      .value_low       (value_low),
+      .read_value      (read_value),
+      .refuse_code     (refuse_code),
+      .word_hold       (1'b0),
+      .commit_ack_valid(1'b0),
+      .write_en        (write_en),
+      .commit_en       (commit_en),
+      .reload_en       (reload_en),
+      .poisoned        (poisoned),
+      .commit_count    (commit_count),
+      .m_rec_valid     (m_rec_valid),
+      .m_rec_ready     (m_rec_ready),
+      .m_rec_data      (m_rec_data)
+  );
+
+  // Index bit 6 marks the commands in a write; they are not fields.
+  wire word_names_field = !word_is_command;
+  wire [7:0] word_field = {2'b00, word_field_index};
   wire [BANK_SEL_WIDTH-1:0] word_bank = word_field[BANK_SEL_WIDTH-1:0];
   // Field with the bank number cleared, as an index of the field map.
   wire [7:0] word_field_base = {word_field[7:BANK_SEL_WIDTH], {BANK_SEL_WIDTH{1'b0}}};
@@ -76,10 +123,6 @@ module vox_scan_cfg_ctrl #(
   reg [N_BIDIR-1:0] active_o_reg;
   reg [N_BIDIR-1:0] active_oe_reg;
   reg [STALL_COUNT_WIDTH-1:0] active_threshold_reg;
-  reg poison_reg;
-  reg [RECORD_VALUE_WIDTH-1:0] commit_count_reg;
-  reg rec_valid_reg;
-  reg [31:0] rec_data_reg;
 
   // The set a READ reads: the shadow for a shadow READ, else the active set.
   wire [N_BIDIR-1:0] read_o_set = word_is_shadow_read ? shadow_o_reg : active_o_reg;
@@ -100,7 +143,7 @@ module vox_scan_cfg_ctrl #(
     read_oe_padded[N_BIDIR-1:0] = read_oe_set;
   end
 
-  // ------------------------------------------------------------ word decode
+  // ------------------------------------------------------------ field table
   wire [CFG_BANK_WIDTH-1:0] bank_pins = pin_exists[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
   wire bank_in_range = ({1'b0, word_bank} < N_BANKS[BANK_SEL_WIDTH:0]);
   wire field_is_bank_o = word_names_field && (word_field_base == CFG_SAFE_O_BASE) && bank_in_range;
@@ -111,60 +154,27 @@ module vox_scan_cfg_ctrl #(
   wire field_is_commit_count = word_names_field && (word_field == CFG_COMMIT_COUNT);
   wire field_is_stall_count = word_names_field && (word_field == CFG_STALL_COUNT);
   wire field_is_read_only = field_is_status || field_is_commit_count || field_is_stall_count;
-  wire word_is_commit = (word_index == CFG_COMMIT);
-  wire word_is_discard = (word_index == CFG_DISCARD);
 
   // The read-only fields have no shadow and cannot be written: only an active
-  // READ names them.
+  // READ names them. COMMIT and DISCARD are the front end's; the unit has no
+  // command of its own, so every other command index is unknown.
   wire read_only_ok = field_is_read_only && word_is_read && !word_is_shadow_read;
-  wire index_ok = field_is_bank || field_is_threshold || read_only_ok || word_is_commit ||
-      word_is_discard;
+  assign field_ok = field_is_bank || field_is_threshold || read_only_ok;
 
   // Bits outside a field must be 0: above a bank's 16 pins, beyond N_BIDIR
-  // in the last bank, above the 20-bit threshold, and anywhere in a command
-  // or a READ.
+  // in the last bank, above the 20-bit threshold. The front end checks the
+  // value of a READ and of its own commands.
   wire bank_value_ok = (word_value[WORD_VALUE_WIDTH-1:CFG_BANK_WIDTH] == 0) &&
       ((word_value[CFG_BANK_WIDTH-1:0] & ~bank_pins) == 0);
   wire threshold_value_ok = (word_value[WORD_VALUE_WIDTH-1:STALL_COUNT_WIDTH] == 0);
-  wire value_is_zero = (word_value == 0);
-  wire value_ok = word_is_read ? value_is_zero :
-                  field_is_bank ? bank_value_ok :
-                  field_is_threshold ? threshold_value_ok : value_is_zero;
-  wire threshold_low = !word_is_read && field_is_threshold &&
+  assign value_ok = field_is_bank ? bank_value_ok : threshold_value_ok;
+  assign value_low = field_is_threshold &&
       (word_value[STALL_COUNT_WIDTH-1:0] < STALL_MIN_THRESHOLD);
 
-  // Codes 1 to 3 reject the word itself and poison the shadow.
-  wire word_rejected = !index_ok || !value_ok || threshold_low;
-  wire word_commit = !word_rejected && word_is_commit;
-  wire commit_poisoned = word_commit && poison_reg;
-  wire commit_fire = word_valid_reg && word_commit && !poison_reg && !cfg_lock;
-  wire write_o = !word_rejected && !word_is_read && field_is_bank_o;
-  wire write_oe = !word_rejected && !word_is_read && field_is_bank_oe;
-  wire write_threshold = !word_rejected && !word_is_read && field_is_threshold;
-  wire word_discard = !word_rejected && word_is_discard;
-  wire word_readback = !word_rejected && word_is_read;
-  // Accepted writes and DISCARD are the only words without a record; this
-  // does not depend on cfg_lock, so s_cfg_ready comes from flops only.
-  wire word_makes_record = !(write_o || write_oe || write_threshold || word_discard);
-
-  reg [RECORD_VALUE_WIDTH-1:0] error_code;
-
-  always @* begin
-    if (!index_ok) begin
-      error_code = CFG_ERR_BAD_INDEX;
-    end else if (!value_ok) begin
-      error_code = CFG_ERR_BAD_VALUE;
-    end else if (threshold_low) begin
-      error_code = CFG_ERR_THRESHOLD_LOW;
-    end else if (commit_poisoned) begin
-      // Poison takes precedence over the lock: a refused COMMIT never leaves
-      // a partly rejected shadow waiting for a retry.
-      error_code = CFG_ERR_POISONED;
-    end else begin
-      // The one error left: a COMMIT refused because the guard holds the lock.
-      error_code = CFG_ERR_LOCKED;
-    end
-  end
+  // The commit rule: a COMMIT is refused whole while the guard holds the
+  // lock. The lock is decided in the one cycle the COMMIT applies.
+  wire word_is_commit = (word_index == CFG_COMMIT);
+  assign refuse_code = (word_is_commit && cfg_lock) ? CFG_ERR_LOCKED : {RECORD_VALUE_WIDTH{1'b0}};
 
   // STATUS: guard state, lock, poison and ownership as they stand in the
   // cycle the READ is applied.
@@ -174,44 +184,32 @@ module vox_scan_cfg_ctrl #(
     status_value = {RECORD_VALUE_WIDTH{1'b0}};
     status_value[STATUS_GUARD_STATE_MSB:STATUS_GUARD_STATE_LSB] = guard_state;
     status_value[STATUS_CFG_LOCK_BIT] = cfg_lock;
-    status_value[STATUS_POISONED_BIT] = poison_reg;
+    status_value[STATUS_POISONED_BIT] = poisoned;
     status_value[STATUS_OWNED_BIT] = guard_owned;
   end
 
   // Every source is a flop or a gate of flops and every select comes from the
   // input register, so the value mux sits between two register stages.
-  reg [RECORD_VALUE_WIDTH-1:0] read_value;
+  reg [RECORD_VALUE_WIDTH-1:0] read_value_mux;
 
   always @* begin
-    read_value = {RECORD_VALUE_WIDTH{1'b0}};
+    read_value_mux = {RECORD_VALUE_WIDTH{1'b0}};
     if (field_is_bank_o) begin
-      read_value[CFG_BANK_WIDTH-1:0] = read_o_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+      read_value_mux[CFG_BANK_WIDTH-1:0] = read_o_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
     end else if (field_is_bank_oe) begin
-      read_value[CFG_BANK_WIDTH-1:0] = read_oe_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+      read_value_mux[CFG_BANK_WIDTH-1:0] = read_oe_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
     end else if (field_is_status) begin
-      read_value = status_value;
+      read_value_mux = status_value;
     end else if (field_is_commit_count) begin
-      read_value = commit_count_reg;
+      read_value_mux = commit_count;
     end else if (field_is_stall_count) begin
-      read_value[STALL_COUNT_WIDTH-1:0] = stall_count;
+      read_value_mux[STALL_COUNT_WIDTH-1:0] = stall_count;
     end else begin
-      read_value[STALL_COUNT_WIDTH-1:0] = read_threshold_set;
+      read_value_mux[STALL_COUNT_WIDTH-1:0] = read_threshold_set;
     end
   end
 
-  wire [RECORD_VALUE_WIDTH-1:0] commit_count_next = commit_count_reg + 1'b1;
-
-  reg  [                  31:0] record_next;
-
-  always @* begin
-    if (commit_fire) begin
-      record_next = {EVT_COMMIT, 1'b0, COMMIT_TAG, commit_count_next};
-    end else if (word_readback) begin
-      record_next = {EVT_READBACK, 1'b0, word_tag, read_value};
-    end else begin
-      record_next = {EVT_CFG_ERROR, 1'b0, word_tag, error_code};
-    end
-  end
+  assign read_value = read_value_mux;
 
   // ------------------------------------------------------------ next state
   // A bank write replaces the 16 pins of the addressed bank; pin p sits in
@@ -230,93 +228,58 @@ module vox_scan_cfg_ctrl #(
     end
   endgenerate
 
-  reg [          N_BIDIR-1:0] shadow_o_next;
-  reg [          N_BIDIR-1:0] shadow_oe_next;
-  reg [STALL_COUNT_WIDTH-1:0] shadow_threshold_next;
-  reg                         poison_next;
+  wire                         write_o = write_en && field_is_bank_o;
+  wire                         write_oe = write_en && field_is_bank_oe;
+  wire                         write_threshold = write_en && field_is_threshold;
+
+  reg  [          N_BIDIR-1:0] shadow_o_next;
+  reg  [          N_BIDIR-1:0] shadow_oe_next;
+  reg  [STALL_COUNT_WIDTH-1:0] shadow_threshold_next;
 
   always @* begin
     shadow_o_next = shadow_o_reg;
     shadow_oe_next = shadow_oe_reg;
     shadow_threshold_next = shadow_threshold_reg;
-    poison_next = poison_reg;
-    if (word_valid_reg) begin
-      if (word_rejected) begin
-        poison_next = 1'b1;
-      end else if (commit_poisoned || word_discard) begin
-        shadow_o_next = active_o_reg;
-        shadow_oe_next = active_oe_reg;
-        shadow_threshold_next = active_threshold_reg;
-        poison_next = 1'b0;
-      end else if (write_o) begin
-        shadow_o_next = shadow_o_written;
-      end else if (write_oe) begin
-        shadow_oe_next = shadow_oe_written;
-      end else if (write_threshold) begin
-        shadow_threshold_next = word_value[STALL_COUNT_WIDTH-1:0];
-      end
+    if (reload_en) begin
+      shadow_o_next = active_o_reg;
+      shadow_oe_next = active_oe_reg;
+      shadow_threshold_next = active_threshold_reg;
+    end else if (write_o) begin
+      shadow_o_next = shadow_o_written;
+    end else if (write_oe) begin
+      shadow_oe_next = shadow_oe_written;
+    end else if (write_threshold) begin
+      shadow_threshold_next = word_value[STALL_COUNT_WIDTH-1:0];
     end
   end
 
   // The whole shadow moves into the active set in the one cycle that commits.
+  wire commit_fire = commit_en;
   wire [N_BIDIR-1:0] active_o_next = commit_fire ? shadow_o_reg : active_o_reg;
   wire [N_BIDIR-1:0] active_oe_next = commit_fire ? shadow_oe_reg : active_oe_reg;
   wire [STALL_COUNT_WIDTH-1:0] active_threshold_next =
       commit_fire ? shadow_threshold_reg : active_threshold_reg;
 
-  // A word is taken only when its record, if it makes one, has a free record
-  // register on the edge that applies it. accept_en_reg holds ready low under
-  // rst_sys without a combinational path from the reset net to the port.
-  reg accept_en_reg;
-
-  assign s_cfg_ready = accept_en_reg && !rec_valid_reg && !(word_valid_reg && word_makes_record);
-
-  wire cfg_handshake = s_cfg_valid && s_cfg_ready;
-
   always @(posedge clk_sys) begin
     if (rst_sys) begin
-      accept_en_reg        <= 1'b0;
-      word_valid_reg       <= 1'b0;
-      word_reg             <= 32'd0;
       shadow_o_reg         <= RESET_SAFE_O;
       shadow_oe_reg        <= RESET_SAFE_OE;
       shadow_threshold_reg <= RESET_THRESHOLD;
       active_o_reg         <= RESET_SAFE_O;
       active_oe_reg        <= RESET_SAFE_OE;
       active_threshold_reg <= RESET_THRESHOLD;
-      poison_reg           <= 1'b0;
-      commit_count_reg     <= {RECORD_VALUE_WIDTH{1'b0}};
-      rec_valid_reg        <= 1'b0;
-      rec_data_reg         <= 32'd0;
     end else begin
-      accept_en_reg  <= 1'b1;
-      word_valid_reg <= cfg_handshake;
-      if (cfg_handshake) begin
-        word_reg <= s_cfg_data;
-      end
       shadow_o_reg         <= shadow_o_next;
       shadow_oe_reg        <= shadow_oe_next;
       shadow_threshold_reg <= shadow_threshold_next;
       active_o_reg         <= active_o_next;
       active_oe_reg        <= active_oe_next;
       active_threshold_reg <= active_threshold_next;
-      poison_reg           <= poison_next;
-      if (commit_fire) begin
-        commit_count_reg <= commit_count_next;
-      end
-      if (word_valid_reg && word_makes_record) begin
-        rec_valid_reg <= 1'b1;
-        rec_data_reg  <= record_next;
-      end else if (m_rec_ready) begin
-        rec_valid_reg <= 1'b0;
-      end
     end
   end
 
   assign safe_o          = active_o_reg;
   assign safe_oe         = active_oe_reg;
   assign stall_threshold = active_threshold_reg;
-  assign m_rec_valid     = rec_valid_reg;
-  assign m_rec_data      = rec_data_reg;
 
 endmodule

@@ -23,8 +23,8 @@ module vox_scan_cfg_ctrl_chk #(
     input logic               m_rec_valid,
     input logic               m_rec_ready,
     input logic [       31:0] m_rec_data,
-    input logic               word_valid_reg,
-    input logic [       31:0] word_reg,
+    input logic               word_valid,
+    input logic [       31:0] cfg_word,
     input logic               word_makes_record,
     input logic               commit_fire,
     input logic [N_BIDIR-1:0] shadow_o_reg,
@@ -33,9 +33,8 @@ module vox_scan_cfg_ctrl_chk #(
     input logic [N_BIDIR-1:0] active_o_next,
     input logic [N_BIDIR-1:0] active_oe_next,
     input logic [       19:0] active_threshold_next,
-    input logic               rec_valid_reg,
-    input logic               poison_reg,
-    input logic [       19:0] commit_count_reg
+    input logic               poisoned,
+    input logic [       19:0] commit_count
 );
 
   `include "vox_scan_defs.vh"
@@ -67,8 +66,8 @@ module vox_scan_cfg_ctrl_chk #(
 
   a_commit_only_unlocked :
   assert property (@(posedge clk_sys) disable iff (rst_sys) commit_fire |->
-                   !cfg_lock && !poison_reg && word_valid_reg)
-  else $error("cfg_ctrl: commit with cfg_lock=%0b poison=%0b", cfg_lock, poison_reg);
+                   !cfg_lock && !poisoned && word_valid)
+  else $error("cfg_ctrl: commit with cfg_lock=%0b poison=%0b", cfg_lock, poisoned);
 
   a_active_never_changes_locked :
   assert property (@(posedge clk_sys) disable iff (rst_sys) !(cfg_lock && active_changes))
@@ -125,7 +124,7 @@ module vox_scan_cfg_ctrl_chk #(
     if (rst_sys) reset_seen <= 1'b1;
     word_taken        <= s_cfg_valid && s_cfg_ready && !rst_sys;
     word_taken_data   <= s_cfg_data;
-    commit_clean_prev <= commit_applied && !cfg_lock && !poison_reg;
+    commit_clean_prev <= commit_applied && !cfg_lock && !poisoned;
   end
 
   a_change_only_by_unlocked_commit :
@@ -142,7 +141,7 @@ module vox_scan_cfg_ctrl_chk #(
 
   a_unlocked_commit_lands :
   assert property (@(posedge clk_sys) disable iff (rst_sys) reset_seen && commit_applied &&
-                   !cfg_lock && !poison_reg |=> safe_o == $past(
+                   !cfg_lock && !poisoned |=> safe_o == $past(
       shadow_o_reg
   ) && safe_oe == $past(
       shadow_oe_reg
@@ -155,7 +154,7 @@ module vox_scan_cfg_ctrl_chk #(
   assert property (@(posedge clk_sys) history_ok && $past(
       rst_sys
   ) |-> safe_o == RESET_SAFE_O && safe_oe == RESET_SAFE_OE && stall_threshold == RESET_THRESHOLD &&
-      !poison_reg)
+      !poisoned)
   else
     $error(
         "cfg_ctrl: active set %h/%h/%0d under rst_sys is not the parameter set",
@@ -176,12 +175,12 @@ module vox_scan_cfg_ctrl_chk #(
   localparam int N_BANKS = (N_BIDIR + CFG_BANK_WIDTH - 1) / CFG_BANK_WIDTH;
   localparam int PADDED_PINS = CFG_MAX_BANKS * CFG_BANK_WIDTH;
 
-  wire [7:0] applied_index = word_reg[CFG_INDEX_MSB:CFG_INDEX_LSB];
-  wire [23:0] applied_value = word_reg[CFG_VALUE_MSB:CFG_VALUE_LSB];
+  wire [7:0] applied_index = cfg_word[CFG_INDEX_MSB:CFG_INDEX_LSB];
+  wire [23:0] applied_value = cfg_word[CFG_VALUE_MSB:CFG_VALUE_LSB];
   wire [6:0] applied_tag = applied_index[6:0];
   wire [7:0] applied_field = {2'b00, applied_index[5:0]};
   wire [3:0] applied_bank = applied_index[3:0];
-  wire applied_read = word_valid_reg && applied_index[CFG_READ_BIT];
+  wire applied_read = word_valid && applied_index[CFG_READ_BIT];
   wire applied_shadow = applied_index[CFG_SHADOW_BIT];
   wire field_bank = (applied_field < CFG_THRESHOLD) && (int'(applied_bank) < N_BANKS);
   wire field_threshold = (applied_field == CFG_THRESHOLD);
@@ -192,7 +191,7 @@ module vox_scan_cfg_ctrl_chk #(
   // Only the writable fields have a shadow.
   wire read_field_known = field_bank || field_threshold || (field_read_only && !applied_shadow);
   wire read_ok = applied_read && read_field_known && (applied_value == '0);
-  wire write_read_only = word_valid_reg && !applied_index[CFG_READ_BIT] &&
+  wire write_read_only = word_valid && !applied_index[CFG_READ_BIT] &&
       !applied_index[CFG_SHADOW_BIT] && field_read_only;
 
   function automatic logic [19:0] bank_bits(input logic [N_BIDIR-1:0] pins, input logic [3:0] bank);
@@ -212,9 +211,9 @@ module vox_scan_cfg_ctrl_chk #(
       expected_read = applied_shadow ? shadow_threshold_reg : stall_threshold;
     end else if (field_status) begin
       // Bit order of the specification's STATUS table.
-      expected_read = {15'd0, guard_owned, poison_reg, cfg_lock, guard_state};
+      expected_read = {15'd0, guard_owned, poisoned, cfg_lock, guard_state};
     end else if (field_commit_count) begin
-      expected_read = commit_count_reg;
+      expected_read = commit_count;
     end else begin
       expected_read = stall_count;
     end
@@ -232,7 +231,7 @@ module vox_scan_cfg_ctrl_chk #(
     $error(
         "cfg_ctrl: READ %h gave %h, expected value %h",
         $past(
-            word_reg
+            cfg_word
         ),
         m_rec_data,
         $past(
@@ -251,7 +250,7 @@ module vox_scan_cfg_ctrl_chk #(
     $error(
         "cfg_ctrl: shadow READ %h gave %h, shadow held %h",
         $past(
-            word_reg
+            cfg_word
         ),
         m_rec_data,
         $past(
@@ -266,7 +265,7 @@ module vox_scan_cfg_ctrl_chk #(
   ) && m_rec_data[STATUS_CFG_LOCK_BIT] == $past(
       cfg_lock
   ) && m_rec_data[STATUS_POISONED_BIT] == $past(
-      poison_reg
+      poisoned
   ) && m_rec_data[STATUS_OWNED_BIT] == $past(
       guard_owned
   ) && m_rec_data[EVT_VALUE_MSB:STATUS_OWNED_BIT+1] == '0)
@@ -274,12 +273,12 @@ module vox_scan_cfg_ctrl_chk #(
 
   a_read_error_code :
   assert property (@(posedge clk_sys) disable iff (rst_sys) applied_read && !read_ok |=>
-                   m_rec_valid && poison_reg && m_rec_data == {EVT_CFG_ERROR, 1'b0, $past(
+                   m_rec_valid && poisoned && m_rec_data == {EVT_CFG_ERROR, 1'b0, $past(
       applied_tag
   ), $past(
       read_field_known
   ) ? CFG_ERR_BAD_VALUE : CFG_ERR_BAD_INDEX})
-  else $error("cfg_ctrl: bad READ %h gave %h", $past(word_reg), m_rec_data);
+  else $error("cfg_ctrl: bad READ %h gave %h", $past(cfg_word), m_rec_data);
 
   a_read_changes_nothing :
   assert property (@(posedge clk_sys) disable iff (rst_sys) applied_read |=> $stable(
@@ -295,17 +294,17 @@ module vox_scan_cfg_ctrl_chk #(
   ) && $stable(
       stall_threshold
   ) && $stable(
-      commit_count_reg
-  ) && poison_reg == ($past(
-      poison_reg
+      commit_count
+  ) && poisoned == ($past(
+      poisoned
   ) || !$past(
       read_ok
   )))
-  else $error("cfg_ctrl: READ %h changed the config state", $past(word_reg));
+  else $error("cfg_ctrl: READ %h changed the config state", $past(cfg_word));
 
   a_read_only_write_rejected :
   assert property (@(posedge clk_sys) disable iff (rst_sys) write_read_only |=>
-                   m_rec_valid && poison_reg && m_rec_data == {EVT_CFG_ERROR, 1'b0, $past(
+                   m_rec_valid && poisoned && m_rec_data == {EVT_CFG_ERROR, 1'b0, $past(
       applied_tag
   ), CFG_ERR_BAD_INDEX} && $stable(
       shadow_o_reg
@@ -314,11 +313,11 @@ module vox_scan_cfg_ctrl_chk #(
   ) && $stable(
       shadow_threshold_reg
   ))
-  else $error("cfg_ctrl: write %h of a read-only field gave %h", $past(word_reg), m_rec_data);
+  else $error("cfg_ctrl: write %h of a read-only field gave %h", $past(cfg_word), m_rec_data);
 
   // ------------------------------------------------------------ s_cfg
   a_ready_low_while_record :
-  assert property (@(posedge clk_sys) rec_valid_reg |-> !s_cfg_ready)
+  assert property (@(posedge clk_sys) m_rec_valid |-> !s_cfg_ready)
   else $error("cfg_ctrl: s_cfg_ready high while a config record waits");
 
   a_ready_low_in_reset :
@@ -327,7 +326,7 @@ module vox_scan_cfg_ctrl_chk #(
 
   a_record_register_free :
   assert property (@(posedge clk_sys) disable iff (rst_sys)
-                   word_valid_reg && word_makes_record |-> !rec_valid_reg)
+                   word_valid && word_makes_record |-> !m_rec_valid)
   else $error("cfg_ctrl: a config record would overwrite a waiting one");
 
   // Environment rule: the source holds a word until it is taken.
@@ -383,4 +382,10 @@ bind vox_scan_cfg_ctrl vox_scan_cfg_ctrl_chk #(
     .STALL_CYCLES (STALL_CYCLES),
     .RESET_SAFE_O (RESET_SAFE_O),
     .RESET_SAFE_OE(RESET_SAFE_OE)
-) u_cfg_ctrl_chk (.*);
+) u_cfg_ctrl_chk (
+    .*,
+    // The waiting word and its record rule live in the common front end.
+    .word_valid(u_front.word_valid),
+    .cfg_word({word_index, word_value}),
+    .word_makes_record(u_front.word_makes_record)
+);

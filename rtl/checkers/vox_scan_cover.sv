@@ -319,35 +319,43 @@ endmodule
 
 // Event arbiter: each source granted after it waited behind a record that the
 // sink held back (m_evt_ready low while m_evt_valid), and the fixed priority.
-module vox_scan_evt_arb_cover (
-    input logic clk_sys,
-    input logic rst_sys,
-    input logic s_guard_valid,
-    input logic s_guard_ready,
-    input logic s_fifo_valid,
-    input logic s_fifo_ready,
-    input logic s_cfg_rec_valid,
-    input logic s_cfg_rec_ready,
-    input logic m_evt_valid,
-    input logic m_evt_ready
+// vox_scan's inputs of the common arbiter: 0 guard, 1 event FIFO, 2 config;
+// an arbiter of fewer inputs (a unit test of another width) has no points.
+module vox_scan_evt_arb_cover #(
+    parameter int N_IN = 3
+) (
+    input logic            clk_sys,
+    input logic            rst_sys,
+    input logic [N_IN-1:0] s_valid,
+    input logic [N_IN-1:0] s_ready,
+    input logic            m_valid,
+    input logic            m_ready
 );
 
-  wire sink_stalled = !rst_sys && m_evt_valid && !m_evt_ready;
+  localparam int IN_GUARD = 0;
+  localparam int IN_FIFO = 1;
+  localparam int IN_CFG = 2;
 
-  c_grant_guard_after_backpressure :
-  cover property (@(posedge clk_sys)
-      sink_stalled && s_guard_valid ##1 !rst_sys && s_guard_valid && s_guard_ready);
-  c_grant_fifo_after_backpressure :
-  cover property (@(posedge clk_sys)
-      sink_stalled && s_fifo_valid ##1 !rst_sys && s_fifo_valid && s_fifo_ready);
-  c_grant_cfg_after_backpressure :
-  cover property (@(posedge clk_sys)
-      sink_stalled && s_cfg_rec_valid ##1 !rst_sys && s_cfg_rec_valid && s_cfg_rec_ready);
+  wire sink_stalled = !rst_sys && m_valid && !m_ready;
 
-  c_grant_guard_over_fifo :
-  cover property (@(posedge clk_sys) !rst_sys && s_guard_ready && s_guard_valid && s_fifo_valid);
-  c_grant_fifo_over_cfg :
-  cover property (@(posedge clk_sys) !rst_sys && s_fifo_ready && s_fifo_valid && s_cfg_rec_valid);
+  if (N_IN > IN_CFG) begin : g_scan_inputs
+    c_grant_guard_after_backpressure :
+    cover property (@(posedge clk_sys)
+        sink_stalled && s_valid[IN_GUARD] ##1 !rst_sys && s_valid[IN_GUARD] && s_ready[IN_GUARD]);
+    c_grant_fifo_after_backpressure :
+    cover property (@(posedge clk_sys)
+        sink_stalled && s_valid[IN_FIFO] ##1 !rst_sys && s_valid[IN_FIFO] && s_ready[IN_FIFO]);
+    c_grant_cfg_after_backpressure :
+    cover property (@(posedge clk_sys)
+        sink_stalled && s_valid[IN_CFG] ##1 !rst_sys && s_valid[IN_CFG] && s_ready[IN_CFG]);
+
+    c_grant_guard_over_fifo :
+    cover property (@(posedge clk_sys)
+        !rst_sys && s_ready[IN_GUARD] && s_valid[IN_GUARD] && s_valid[IN_FIFO]);
+    c_grant_fifo_over_cfg :
+    cover property (@(posedge clk_sys)
+        !rst_sys && s_ready[IN_FIFO] && s_valid[IN_FIFO] && s_valid[IN_CFG]);
+  end
 
 endmodule
 
@@ -356,6 +364,6 @@ bind vox_scan_stall_guard vox_scan_stall_guard_cover u_stall_guard_cover (.*);
 bind vox_scan_cfg_ctrl vox_scan_cfg_ctrl_cover u_cfg_ctrl_cover (.*);
 bind vox_scan_evt_src vox_scan_evt_src_cover u_evt_src_cover (.*);
 bind vox_scan_evt_fifo vox_scan_evt_fifo_cover u_evt_fifo_cover (.*);
-bind vox_scan_evt_arb vox_scan_evt_arb_cover u_evt_arb_cover (.*);
+bind vox_evt_arb vox_scan_evt_arb_cover #(.N_IN(N_IN)) u_evt_arb_cover (.*);
 bind vox_scan vox_scan_cover u_vox_scan_cover (.*);
 /* verilator lint_on DECLFILENAME */
