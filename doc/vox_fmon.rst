@@ -34,9 +34,10 @@ Block diagram
    |  verdict FSM, fault ----------|--> fault    |    |  snapshot   |
    |  settings (active, judged)    |             |    +------+------+
    |                               |<==count bundle (bundle_sync)==+ 23 bits
-   |                               |<==command bundle (bundle_sync)==+ 58 bits
+   |                               |<==command bundle (bundle_sync)==+ 74 bits
    |                               |             |                 |
-   |  records -> FIFO write        |--fault, in_range, stale=======|==> cfg_ctrl <== s_cfg
+   |  records -> FIFO write        |--fault, in_range, stale,======|==> cfg_ctrl <== s_cfg
+   |                               |  self-test count (Gray)       |
    +---------------+---------------+             |                 |     |  fault_sys
                    |                             |                 |     v
                    +--> record FIFO (4, Gray) ===|===========> evt_arb <--+ config records
@@ -46,7 +47,8 @@ Block diagram
 ``==>`` marks a clock-domain crossing; each is listed in `Clock-domain
 crossings`_. The command bundle carries COMMIT (a whole settings set), CLEAR
 and SELFTEST from cfg_ctrl to the reference domain; the count bundle carries
-each window's count from the counter. Every record made in the reference
+each window's count from the counter (`Bundle handshake
+(vox_bundle_sync)`_). Every record made in the reference
 domain (verdicts, CLEAR, SELFTEST, a refused CLEAR, RESTART) reaches m_evt
 through the record FIFO; COMMIT, CFG_ERROR and READBACK records of cfg_ctrl
 join in evt_arb.
@@ -79,15 +81,16 @@ starts. It is for interrupts and software; the safety path uses ``fault``.
 Parameters
 ==========
 
-==============  =======  ===================================  =============================
-parameter       default  legal range                          elaboration check
-==============  =======  ===================================  =============================
-WINDOW          250      RESP_TIMEOUT + 8 .. WINDOW_MAX       yes
-LOW_LIMIT       3800     1 .. HIGH_LIMIT - 1                  yes
-HIGH_LIMIT      4200     LOW_LIMIT + 1 .. 2^20 - 2            yes
-RESP_TIMEOUT    16       8 .. 255                             yes
-SYS_PER_REF     16       1 .. 65535                           yes
-==============  =======  ===================================  =============================
+================  =======  ===================================  =============================
+parameter         default  legal range                          elaboration check
+================  =======  ===================================  =============================
+WINDOW            250      RESP_TIMEOUT + 8 .. WINDOW_MAX       yes
+LOW_LIMIT         3800     1 .. HIGH_LIMIT - 1                  yes
+HIGH_LIMIT        4200     LOW_LIMIT + 1 .. 2^20 - 2            yes
+RESP_TIMEOUT      16       8 .. 255                             yes
+SYS_PER_REF       16       1 .. 65535                           yes
+SELFTEST_PERIOD   0        0 .. 65535                           yes
+================  =======  ===================================  =============================
 
 * WINDOW is the window length in clk_ref cycles, RESP_TIMEOUT the time in
   clk_ref cycles a count may take to arrive after its window ended.
@@ -102,6 +105,9 @@ SYS_PER_REF     16       1 .. 65535                           yes
 * ``WINDOW >= RESP_TIMEOUT + 8`` makes every window's count judged (or timed
   out) before the next boundary: the verdict FSM spends at most
   RESP_TIMEOUT + 2 cycles outside RUN after a boundary.
+* SELFTEST_PERIOD is the reset value of the config field of that name: a
+  self-test every SELFTEST_PERIOD judged windows, 0 for none (see
+  `Self-test`_).
 * The defaults assume a 25 MHz reference and a 400 MHz clk_sys: a window is
   10 us, the expected count 4000, the limits +/-5 %, the timeout 640 ns.
 
@@ -192,11 +198,11 @@ window:
   answered too: a count word was accepted in the wait of the previous
   boundary. Two words accepted at consecutive boundaries come at most
   W + RESP_TIMEOUT < 2 W clk_ref cycles apart, while two count words of one
-  clk_sys need about 3 of its edges between their sends (the bundle's
-  acknowledge has to cross back through a 2-flop synchronizer before the
-  next send), so about 3 T_s. A clk_sys with T_s > 2 W T_r / 3, which
-  includes every clk_sys that can move the index by 4 or more steps unseen,
-  can never have a count judged.
+  clk_sys need at least 6 of its edges between their sends (the bundle's
+  acknowledge has to cross to clk_sys, the request return to 0 and the
+  acknowledge's fall cross again before the next send), so at least 6 T_s.
+  A clk_sys with T_s > W T_r / 3, which includes every clk_sys that can
+  move the index by 4 or more steps unseen, can never have a count judged.
 
 Every clk_sys that misses a boundary is therefore caught by at least one
 rule: its windows time out (LOSS) or its counts are not judged, and the
@@ -266,12 +272,15 @@ limits* are the LOW/HIGH pair that was active while the window ran):
   <- 1, LOSS record, in-range flag <- 0.
 * JUDGE: ``below = count < LOW``, ``above = count > HIGH`` (judged limits).
   Either sets ``fault`` and writes a LOW (below) or HIGH (above) record; the
-  in-range flag <- not (below or above); the count becomes the *judged count*.
-  Next SELFTEST if a self-test is armed, else RUN.
+  in-range flag <- not (below or above); the count becomes the *judged count*;
+  ``below`` and ``above`` are kept for the self-test. Next SELFTEST if a
+  self-test is armed or the periodic self-test is due, else RUN (see
+  `Self-test`_).
 * SELFTEST: the same two comparators with the judged limits swapped
-  (``below' = count < HIGH``, ``above' = count > LOW``). Pass if either is
-  true; a SELFTEST record carries both; a fail sets ``fault`` and clears the
-  in-range flag. Disarms; next RUN.
+  (``below' = count < HIGH``, ``above' = count > LOW``), each checked
+  against its expected value (see `Self-test`_). A SELFTEST record carries
+  both and the fail bit; a fail sets ``fault`` and clears the in-range flag.
+  Disarms, counts the self-test, restarts the period count; next RUN.
 
 The window index, the window counter and the FSM never stop while rst_ref
 is low: a boundary always finds the FSM in RUN (WINDOW >= RESP_TIMEOUT + 8).
@@ -303,17 +312,61 @@ do not change the in-range flag.
 Self-test
 ---------
 
-SELFTEST arms the self-test; the next judged window runs it (LOSS and partial
-windows leave it armed; a second SELFTEST while armed changes nothing). That
-window is judged normally first (JUDGE), so the monitor is never blind while
-testing, and then compared again with the limits swapped: since LOW < HIGH, no
-count lies in ``[HIGH, LOW]``, so every count must violate the swapped limits.
-For a count strictly between LOW and HIGH, both swapped comparisons must be
-true; the record's tag shows each, so software can check both comparators.
+A self-test runs in the SELFTEST cycle after a judged window's JUDGE. That
+window is judged normally first, so the monitor is never blind while
+testing, and its count is then compared again with the limits swapped. Each
+swapped compare must give its *expected* value, worked out without the two
+comparators under test: from two equality compares of the count with the
+judged limits (gates outside ``vox_fmon_limit_compare``) and the ``below``
+and ``above`` kept from JUDGE:
 
-Covered: both magnitude comparators and their operand path from the judged
-limits and the registered count, the verdict decode, the fault set path of a
-failed self-test, and the record path to m_evt. That the self-test exercises
+* expected ``below'`` = not (count = HIGH or ``above``);
+* expected ``above'`` = not (count = LOW or ``below``).
+
+================================  ==========  ==========  ===================================
+judged count                      ``below'``  ``above'``  why
+================================  ==========  ==========  ===================================
+below LOW (a LOW verdict)         1           0           count < LOW < HIGH
+equal to LOW                      1           0           on a limit: not above LOW
+strictly between LOW and HIGH     1           1           both swapped compares true
+equal to HIGH                     0           1           on a limit: not below HIGH
+above HIGH (a HIGH verdict)       0           1           count > HIGH > LOW
+================================  ==========  ==========  ===================================
+
+The self-test *fails* if either swapped compare differs from its expected
+value: ``fault`` <- 1, the in-range flag <- 0, and the SELFTEST record has
+the fail bit with both compares in its tag. So a comparator stuck at "not
+below" or at "not above" fails the self-test of any count strictly between
+the limits, which is where a clk_sys in range sits; a count on a limit
+checks only the compare that must be true there and the one that must be
+false. A self-test never changes the judgement of its window: the LOW or
+HIGH verdict (or none) was made in JUDGE.
+
+Two ways arm it, and one self-test serves both:
+
+* *Commanded*: SELFTEST (0x43) arms it; the next judged window runs it (LOSS
+  and partial windows leave it armed; a second SELFTEST while armed changes
+  nothing).
+* *Periodic*: the active SELFTEST_PERIOD (a config field, committed with the
+  set; reset value the parameter) counts judged windows. A *period count*
+  (16 bits) starts at 0 under rst_ref; at every JUDGE that runs no self-test
+  it increments, and a JUDGE finds the periodic self-test *due* when the
+  active SELFTEST_PERIOD is not 0 and the period count is at least
+  SELFTEST_PERIOD - 1. SELFTEST_PERIOD 0 turns it off (the count holds).
+
+A window runs one self-test if it is armed or due or both, with one SELFTEST
+record; the self-test disarms and restarts the period count at 0, whichever
+asked for it. So at most SELFTEST_PERIOD judged windows pass without a
+self-test while the period is set, a commanded self-test counts as the
+periodic one, and a commanded SELFTEST is confirmed by the next SELFTEST
+record whatever its origin. The records of the two are the same. An 8-bit
+*self-test count* (Gray coded, wraps; 0 under rst_ref) increments at every
+SELFTEST cycle; cfg_ctrl reads it in STATUS.
+
+Covered: both magnitude comparators (a single output stuck either way) and
+their operand path from the judged limits and the registered count, the
+verdict decode, the fault set path of a failed self-test, and the record
+path to m_evt. That the self-test exercises
 the very gates that judge relies on the comparators being one instance of
 ``vox_fmon_limit_compare`` (the swap multiplexer sits in front of it) whose
 hierarchy synthesis keeps: without keep_hierarchy on that module, synthesis
@@ -323,17 +376,22 @@ requirements`_. Not covered: the clk_sys cycle
 counter and its snapshot, the synchronizers and the bundle crossings, the
 window and timeout counters (LOSS), the ``fault`` flop's clear path and the
 ``fault``/``fault_sys`` outputs themselves (a passing self-test does not touch
-``fault``).
+``fault``), and the two equality compares that give the expected values (a
+stuck one either fails a self-test falsely or, only together with a fault
+of a comparator, hides it).
 
 Settings and COMMIT
 -------------------
 
-The reference domain holds the *active* set (LOW, HIGH, WINDOW) and the
-judged limits. A COMMIT (or resync, see `Resets`_) command waits in the command
+The reference domain holds the *active* set (LOW, HIGH, WINDOW,
+SELFTEST_PERIOD) and the judged limits. A COMMIT (or resync, see `Resets`_) command waits in the command
 bundle until the next boundary edge in RUN; there the active set takes the
 bundle's set whole if the set keeps the settings rules (1 <= LOW < HIGH <=
-2^20 - 2, RESP_TIMEOUT + 8 <= WINDOW <= WINDOW_MAX), the window that starts at that edge runs with the new
-WINDOW, and it is judged with the new limits. The window that ends at that
+2^20 - 2, RESP_TIMEOUT + 8 <= WINDOW <= WINDOW_MAX; any SELFTEST_PERIOD), the
+window that starts at that edge runs with the new WINDOW, and it is judged
+with the new limits; the new SELFTEST_PERIOD applies from the JUDGE that
+follows (the window that ends at that edge is the first it counts, and
+the period count is kept). The window that ends at that
 edge is judged with the old limits (the judged limits load the old active
 pair at the same edge). No window is judged by a mix. The same edge
 acknowledges the bundle and clears the *settings stale* flag. A set that
@@ -354,6 +412,7 @@ index       field                                    value bits  write rule
 0x00        LOW_LIMIT                                [19:0]      >= 1
 0x01        HIGH_LIMIT                               [19:0]      <= 2^20 - 2
 0x02        WINDOW                                   [15:0]      RESP_TIMEOUT + 8 .. WINDOW_MAX
+0x03        SELFTEST_PERIOD (judged windows, 0 off)  [15:0]      any
 0x10        STATUS (read only)                       see below   READ only
 0x11        latest count (read only)                 [19:0]      READ only
 0x12        commit count (read only)                 [19:0]      READ only
@@ -361,8 +420,8 @@ index       field                                    value bits  write rule
 0x41        DISCARD: shadow <- active                0           -
 0x42        CLEAR: drop ``fault`` if in range        0           -
 0x43        SELFTEST: arm the self-test              0           -
-0x80 + f    READ of the active value                 0           f in 0x00..0x02, 0x10..0x12
-0xC0 + f    READ of the shadow value                 0           f in 0x00..0x02
+0x80 + f    READ of the active value                 0           f in 0x00..0x03, 0x10..0x12
+0xC0 + f    READ of the shadow value                 0           f in 0x00..0x03
 ==========  =======================================  ==========  =============================
 
 A write to 0x10 .. 0x12 and a shadow READ of them (0xD0 .. 0xD2) are bad
@@ -380,7 +439,10 @@ STATUS    meaning
 [4]       ``latest_complete``: the latest count word was complete
 [5]       settings stale: the reference domain runs the parameter set after
           rst_ref and has not yet taken a resync (synchronized level)
-[19:6]    0
+[13:6]    self-test count: self-tests run (commanded and periodic) since
+          rst_ref, modulo 256; the reference domain's Gray count through a
+          ``vox_sync_bit`` per bit, decoded to binary
+[19:14]   0
 ========  =====================================================================
 
 The latest count is the counter's ``latest_count``: the most recent c_k seen
@@ -397,7 +459,8 @@ code  name               cause
 ====  =================  ==================================================================
 1     bad index          unknown index, write of a read-only field, shadow READ of one
 2     bad value          nonzero bits outside the field (commands and READ: any bit); a
-                         HIGH_LIMIT of 2^20 - 1; a WINDOW above WINDOW_MAX
+                         HIGH_LIMIT of 2^20 - 1; a WINDOW above WINDOW_MAX; a
+                         SELFTEST_PERIOD above 65535
 3     below minimum      LOW_LIMIT 0; WINDOW below RESP_TIMEOUT + 8
 5     poisoned           COMMIT after a rejected word
 6     limits crossed     COMMIT of a shadow with LOW_LIMIT >= HIGH_LIMIT
@@ -472,9 +535,12 @@ type  name       source       tag                       value
   FIFO full is dropped and a sticky lost flag is set; the next record written
   carries lost = 1 and clears it. rst_ref clears the flag. Records made while
   clk_sys is stopped wait in the FIFO and are delivered when it returns.
-* While the FIFO's write side is in reset (rst_sys, see `Resets`_), records
-  are dropped without setting lost: rst_sys clears the record path. ``fault``
-  and STATUS keep the verdict.
+* While the FIFO's write side is in reset (rst_sys, see `Resets`_) the FIFO
+  reads full (``wr_full`` 1), so a record made then is refused and sets the
+  lost flag exactly as on a full FIFO: the first record written after the
+  write side leaves reset carries lost = 1. ``fault`` and STATUS keep the
+  verdict. No reference-domain record is ever dropped without a lost mark
+  (rst_ref, which clears the flag, makes a RESTART record instead).
 * cfg_ctrl's records are never dropped: a word that makes one waits.
 * evt_arb: fixed priority FIFO (reference-domain records) > cfg_ctrl into a
   registered ``m_evt_valid``/``m_evt_data`` that holds while ``m_evt_ready``
@@ -485,56 +551,34 @@ type  name       source       tag                       value
 Bundle handshake (vox_bundle_sync)
 ==================================
 
-A common wrapper that moves a WIDTH-bit bundle from a source clock to a
-destination clock as one unit; used for the count (clk_sys -> clk_ref, 23
-bits) and the commands (clk_sys -> clk_ref, 58 bits). Two-phase:
-
-* Source: on ``s_valid and s_ready and not src_rst`` (a *send*) the data
-  register takes ``s_data`` and the request flop inverts. The send is gated
-  by src_rst itself because ``accept_enable`` holds its power-up value until
-  the first edge that samples src_rst: no word is sent at that edge. ``pending = request xor synchronized
-  acknowledge``; ``s_ready = accept_enable and not pending``. The data
-  register changes only on a handshake, so it is stable while pending.
-* Destination: the request enters through a ``vox_sync_bit``. ``m_valid =
-  synchronized request xor acknowledge``; ``m_data`` is the source's data
-  register, stable since before the request changed. On ``m_valid and
-  m_ready`` the acknowledge flop takes the synchronized request.
-* Latency: a request reaches ``m_valid`` 2 or 3 destination edges after the
-  source edge that sent it; the acknowledge frees the source 2 or 3 source
-  edges after the destination edge that took it.
+Both crossings from clk_sys to clk_ref are the common ``vox_bundle_sync``
+(doc/vox_common.rst, Bundle handshake), source clk_sys with rst_sys,
+destination clk_ref with rst_ref, ``STAGES`` 2: the count bundle (23
+bits, source the counter, destination the verdict unit, ``m_ready``
+always 1) and the command bundle (74 bits, source cfg_ctrl, destination the
+verdict unit). Each side's reset is announced to the other by the bundle's
+link handshake; no order of the two resets is required.
 
 Command bundle word: ``[19:0]`` LOW, ``[39:20]`` HIGH, ``[55:40]`` WINDOW,
-``[57:56]`` command (0 settings, 1 CLEAR, 2 SELFTEST; 3 never sent). The set
-fields of CLEAR and SELFTEST are the active set and are ignored.
+``[57:56]`` command (0 settings, 1 CLEAR, 2 SELFTEST; 3 never sent),
+``[73:58]`` SELFTEST_PERIOD. The set fields of CLEAR and SELFTEST are the
+active set and are ignored.
 
-Resets of the handshake:
+What each source does with a word's fate (the bundle's ``s_delivered`` and
+``s_dropped`` are not used by vox_fmon):
 
-* Source reset: ``accept_enable`` clears (s_ready low from the first edge
-  that samples it to one edge after release). The request and data registers
-  are neither reset nor changed: a bundle in flight is never withdrawn or
-  altered and completes normally.
-* Destination reset: ``m_valid`` is held low and the acknowledge flop follows
-  the synchronized request on every edge, so a bundle pending at, or sent
-  during, the reset is acknowledged and discarded; the source is never left
-  waiting.
-* The request flop is therefore reset through the destination. After power-up
-  that holds only if the resets keep the *power-up order*: the request flop,
-  the acknowledge flop and the STAGES-flop synchronizers of each (not reset)
-  form a loop that may power up with any number of transitions in flight,
-  and only the destination reset drains it. While the source reset holds the
-  request still, STAGES + 1 destination edges in reset bring the request's
-  synchronizer and the acknowledge to the request's value, and STAGES more
-  source edges bring the acknowledge's synchronizer to it. So both resets are
-  asserted at power-up, the destination reset is sampled by at least
-  STAGES + 1 destination edges, and the source reset ends only after at least
-  STAGES further source edges have sampled it high (the first source edge
-  that samples its release sends nothing, which leaves one edge of margin for
-  a synchronizer sample resolving late). Then nothing is pending when the
-  source reset ends. A source reset that ends earlier may let the source send
-  into a loop that still holds transitions: two words in flight, and
-  ``m_valid`` dropping without a take. After power-up, either reset alone
-  keeps the loop consistent: the source reset leaves the request alone and
-  gates sends, the destination reset makes the acknowledge follow.
+* Count words: a word dropped by rst_ref needs nothing (the verdict unit
+  restarts); a word in flight at rst_sys is delivered if the verdict unit
+  had it offered, else dropped, and its window then times out (LOSS), as for
+  any rst_sys across a boundary.
+* Commands: rst_ref drops one that the verdict unit has not taken, and
+  also raises the settings-stale flag, so cfg_ctrl resends its active set
+  (a resync) and a dropped COMMIT's set still arrives; a dropped CLEAR or
+  SELFTEST gives no record, and the RESTART record tells software to
+  repeat it. A command in flight at rst_sys is delivered if the verdict unit
+  had it offered, else dropped; cfg_ctrl is reset and resyncs the parameter
+  set either way. cfg_ctrl treats the bundle's ``s_ready`` rising again as
+  the end of a command.
 
 Clock-domain crossings
 ======================
@@ -544,19 +588,26 @@ signal                  from -> to        how
 ======================  ================  =====================================================
 window index (2, Gray)  clk_ref->clk_sys  vox_sync_bit per bit, one bit changes per boundary;
                                           change detect in the counter
-count word (23)         clk_sys->clk_ref  vox_bundle_sync: request and acknowledge through
-                                          vox_sync_bit, data held until acknowledged
-command word (58)       clk_sys->clk_ref  vox_bundle_sync, as above
+count word (23)         clk_sys->clk_ref  vox_bundle_sync: request, link requests and echoes
+                                          through vox_sync_bit, acknowledge through
+                                          vox_reset_sync then vox_sync_bit; data held from
+                                          the send until delivered or dropped
+command word (74)       clk_sys->clk_ref  vox_bundle_sync, as above
 fault                   clk_ref->clk_sys  vox_sync_bit level (fault_sys, STATUS)
 in-range flag           clk_ref->clk_sys  vox_sync_bit level (STATUS)
 settings stale          clk_ref->clk_sys  vox_sync_bit level (cfg_ctrl resync)
+self-test count (8)     clk_ref->clk_sys  Gray, vox_sync_bit per bit, one step per self-test
+                                          (STATUS); rst_ref may jump it to 0
 record FIFO pointers    both ways         Gray, vox_sync_bit per bit (vox_async_fifo)
 record FIFO storage     clk_ref->clk_sys  read only after the write pointer crossed
 rst_sys                 clk_sys->clk_ref  registered, then vox_reset_sync (FIFO write side)
 ======================  ================  =====================================================
 
 No other signal crosses, and no multi-bit value crosses through plain
-synchronizers. Each level crossing changes at most once per window.
+synchronizers except as Gray codes that step once. Each level crossing
+changes at most once per window. A READ of STATUS within 3 clk_sys edges of
+a rst_ref that jumps the self-test count to 0 may return a mix of the old
+and new count.
 
 Resets
 ======
@@ -568,17 +619,21 @@ rst_ref                clk_sys runs on            verdict: INIT, ``fault`` 1, in
                                                   flag 0, self-test disarmed, settings stale 1,
                                                   active and judged sets = parameters, window
                                                   counter W - 1, index 00, answered and chain
-                                                  flags 0. Both bundle
-                                                  destinations acknowledge and discard. The
-                                                  record FIFO is not touched (its records wait).
-                                                  RESTART record on release.
+                                                  flags 0, period count 0, self-test count 0.
+                                                  Both bundle destinations: a word not yet
+                                                  taken is dropped, then the link handshake.
+                                                  The record FIFO is not touched (its records
+                                                  wait). RESTART record on release.
 rst_sys                clk_ref runs on            counter (cycle count 1, snapshot empty,
                                                   complete 0, latest 0), cfg_ctrl (shadow and
                                                   active = parameters, poison 0, commit count
                                                   0, no command in flight, resync pending),
                                                   evt_arb output, record FIFO read side, and
-                                                  through reset_sync its write side. Bundles
-                                                  in flight complete. ``fault`` is untouched.
+                                                  through reset_sync its write side. Both
+                                                  bundle sources: a word in flight is
+                                                  delivered if the verdict unit had it offered,
+                                                  else dropped, then the link handshake.
+                                                  ``fault`` is untouched.
 =====================  =========================  ============================================
 
 Consequences, each intended:
@@ -597,29 +652,33 @@ Consequences, each intended:
   boundary like a COMMIT. A resync may be sent twice (the stale level and
   the acknowledge cross separately); the second applies the same set again.
   User commands wait while a resync is due.
-  A COMMIT, CLEAR or SELFTEST taken by the destination during rst_ref is
-  discarded: the COMMIT's set still arrives through the resync; a discarded
+  A COMMIT, CLEAR or SELFTEST in flight at rst_ref and not yet taken is
+  dropped: the COMMIT's set still arrives through the resync; a dropped
   CLEAR or SELFTEST gives no record, and RESTART tells software to repeat it.
 * After rst_sys, cfg_ctrl sends a resync of the parameter set once the command
-  bundle is idle, so both domains return to the parameter set. A COMMIT in
-  flight at rst_sys is applied first and gives no COMMIT record.
+  bundle is ready, so both domains return to the parameter set. A COMMIT in
+  flight at rst_sys is applied if the verdict unit had it offered (the
+  resync then replaces it), else dropped; it gives no COMMIT record.
 * rst_sys stops the count words. A rst_sys held across a boundary for more
   than the timeout gives LOSS: a clk_sys domain held in reset cannot vouch for
-  its clock. The first count word after rst_sys is not complete and is not
-  judged.
+  its clock. So may a rst_sys that drops the count word in flight (a send
+  less than about 3 clk_ref cycles before it). The first count word after
+  rst_sys is not complete and is not judged.
 * Once clk_sys has sampled rst_sys (at least two clk_sys edges with rst_sys
   high), the FIFO write side stays in reset while rst_sys is held, even with
-  clk_sys stopped: records are dropped without lost; ``fault`` still works.
+  clk_sys stopped: records are refused and set lost; ``fault`` still works.
   Before clk_sys's first edge the registered rst_sys that feeds the write
   side's reset synchronizer holds its power-up value, so the write side may
-  run or be in reset until clk_sys starts; ``fault`` works either way.
+  run or be in reset until clk_sys starts; ``fault`` works either way, and
+  records refused meanwhile set lost.
+* After either reset each bundle runs its link handshake (about 8 edges of
+  each clock) before its next word; a count word waits in the snapshot slot
+  meanwhile.
 
-Synchronizer flops are not reset. At power-up the resets must keep the
-power-up order of `Integration requirements`_ (rst_ref sampled by 3 clk_ref
-edges, then 2 more clk_sys edges in rst_sys before rst_sys ends), because the
-bundles' request/acknowledge loops drain only through rst_ref; after power-up
-every reset of either domain, alone or together, in any order, keeps them
-consistent.
+Synchronizer flops are not reset; every control flop is, by its own
+domain's reset. No order of the two resets is required, at power-up or
+later: they may come in any order, overlap and length (each at least 4
+cycles of its clock, see `Integration requirements`_).
 
 Latency budget
 ==============
@@ -635,14 +694,17 @@ B (clk_ref)             window index steps
 e1 (clk_sys)            first clk_sys edge after B: synchronizer flop 1 samples
 S = e1+1 or e1+2        synchronizer output changes: boundary pulse during [S, S+1)
 S + 1                   snapshot slot <- count word; cycle counter <- 1
-S + 2                   count bundle: data register <- word, request inverts
+S + 2                   count bundle (IDLE): data register <- word, request rises
 q1 (clk_ref)            first clk_ref edge after S + 2
 Q = q1+1 or q1+2        ``m_valid`` of the count bundle during [Q, Q+1)
-Q + 1                   verdict takes the word (WAIT -> JUDGE), acknowledge inverts
+Q + 1                   verdict takes the word (WAIT -> JUDGE), acknowledge rises
 Q + 2                   JUDGE: ``fault`` and the LOW/HIGH record written
 ======================  =============================================================
 
-S + 2 <= B + 5 T_s, so the word is taken at edge B + a with
+The count bundle is IDLE at S + 1 in operation: its previous word ended
+about 8 edges of each clock after it was sent, far inside a window (and
+after a reset the link handshake takes about 8 edges of each clock, see
+`Resets`_). S + 2 <= B + 5 T_s, so the word is taken at edge B + a with
 ``a <= floor(5 T_s / T_r) + 4``, and a verdict's ``fault`` edge comes at most
 ``H = floor(5 T_s / T_r) + 5`` clk_ref edges after B, the *handshake time*
 (5 for any clk_sys faster than 5 f_ref, so at the defaults). A count is on
@@ -680,16 +742,9 @@ Integration requirements
 ========================
 
 * Assert rst_ref and rst_sys at power-up, each for at least 4 cycles of its
-  clock, so the synchronizers settle and the bundle destinations align their
-  acknowledges (a bound assertion checks the length of each).
-* Power-up order: release rst_sys only after rst_ref has been sampled high
-  by at least 3 clk_ref edges (STAGES + 1 of the bundles) and after that at
-  least 2 more clk_sys edges (STAGES) have sampled rst_sys high. Both bundles
-  have their source on clk_sys and their destination on clk_ref, and their
-  request/acknowledge synchronizers are not reset: they drain only through
-  rst_ref, and the acknowledge must then cross back to clk_sys before the
-  counter or cfg_ctrl may send (see `Bundle handshake (vox_bundle_sync)`_).
-  A bound assertion checks the order.
+  clock (counted from the clock's first edge if it starts later), so the
+  synchronizers settle (a bound assertion checks the length of each). The
+  two resets need no order: either may end first, at power-up or later.
 * clk_ref must be independent of clk_sys (its own oscillator) and must run:
   the monitor is only as good as its reference. A stopped clk_ref freezes
   ``fault`` at its value.
@@ -715,22 +770,23 @@ One module per file in ``rtl/``, prefix ``vox_fmon_``; shared constants in
 ===============  ========  ==========================================================================
 unit             domain    ports (beyond clocks and resets)
 ===============  ========  ==========================================================================
-verdict          clk_ref   params WINDOW, LOW_LIMIT, HIGH_LIMIT, RESP_TIMEOUT, SYS_PER_REF;
-                           s_count valid/ready/data[23]; s_cmd valid/ready/data[58]; in
-                           wr_full; out window_index[2], fault, in_range, settings_stale,
-                           m_wr_valid,
+verdict          clk_ref   params WINDOW, LOW_LIMIT, HIGH_LIMIT, RESP_TIMEOUT, SYS_PER_REF,
+                           SELFTEST_PERIOD; s_count valid/ready/data[23]; s_cmd
+                           valid/ready/data[74]; in wr_full; out window_index[2], fault,
+                           in_range, settings_stale, selftest_count[8] (Gray), m_wr_valid,
                            m_wr_data[32] (FIFO write, no ready)
 limit_compare    clk_ref   WIDTH; in count, limit_low, limit_high; out below, above (combinational,
                            kept as its own hierarchy by synthesis)
 counter          clk_sys   in window_index[2] (clk_ref, Gray); m_count valid/ready/data[23];
                            out latest_count[20], latest_complete
-cfg_ctrl         clk_sys   params WINDOW, LOW_LIMIT, HIGH_LIMIT, RESP_TIMEOUT, SYS_PER_REF;
-                           s_cfg valid/ready/data; m_cmd valid/ready/data[58]; in fault, in_range,
-                           settings_stale (clk_ref levels, synchronized inside), latest_count,
+cfg_ctrl         clk_sys   params WINDOW, LOW_LIMIT, HIGH_LIMIT, RESP_TIMEOUT, SYS_PER_REF,
+                           SELFTEST_PERIOD; s_cfg valid/ready/data; m_cmd valid/ready/data[74];
+                           in fault, in_range, settings_stale, selftest_count[8] (clk_ref
+                           levels and Gray count, synchronized inside), latest_count,
                            latest_complete; out fault_sys; m_rec valid/ready/data
 evt_arb          clk_sys   s_fifo, s_cfg_rec valid/ready/data; m_evt valid/ready/data
-vox_bundle_sync  both      WIDTH; src_clk, src_rst, s valid/ready/data; dst_clk, dst_rst, m
-                           valid/ready/data
+vox_bundle_sync  both      WIDTH; src_clk, src_rst, s valid/ready/data, s_delivered,
+                           s_dropped (not used); dst_clk, dst_rst, m valid/ready/data
 vox_async_fifo   both      WIDTH 32, ADDR_WIDTH 2; rd_rst = rst_sys; wr_rst to nothing else
 ===============  ========  ==========================================================================
 
@@ -749,20 +805,26 @@ common ``vox_async_fifo_chk.sv``), compiled into every simulation with
 
 * valid/ready rules on s_cfg, m_evt and every internal stream (count word,
   command word, config records, FIFO read side);
-* bundle: no handshake and no change of the held word or the request while a
-  word is pending, no send at an edge that samples the source reset, one
-  acknowledge per request, ``m_valid`` low in destination reset and only
-  while the source still holds the word, the power-up reset order (the
-  source reset ends only after STAGES + 1 destination edges and then STAGES
-  source edges in reset);
+* bundle (doc/vox_common.rst): legal states, ``s_ready`` only in IDLE,
+  the held word and the request changed only by a send, no send at an edge
+  that samples the source reset, the link request held until the echo and
+  each side out of its link handshake only after the echo rose and fell,
+  ``m_valid`` only in UP, low in destination reset and held until
+  ``m_ready``, every take a word sent and not yet taken (none twice, none
+  not sent, the word as sent), one outcome per send, ``s_delivered`` only
+  for a taken word and ``s_dropped`` only for one never taken and never
+  taken after;
 * verdict: legal FSM state, boundaries only in RUN, INIT for one cycle,
   ``fault`` set by rst_ref, raised only by a verdict (or an illegal state)
   and lowered only by an accepted CLEAR, in-range flag low after rst_ref, a
   count judged only with the chain rule met, a LOSS exactly RESP_TIMEOUT
   edges after its boundary, counts taken only inside the timeout, the active
   set changed only whole at a boundary and only to a legal set, an illegal
-  set ignored, judged limits equal to those the window ran with, record
-  types, lost marking, no write into a full FIFO;
+  set ignored, judged limits equal to those the window ran with, the
+  self-test's fail bit equal to the expected-value rule, a self-test after
+  every JUDGE that is armed or due, the self-test count stepping once per
+  self-test in Gray code, record types, lost marking on every refused
+  record (full or in reset), no write into a full FIFO;
 * counter: restart at 1 on a pulse, increment or saturate otherwise, the slot
   word equal to the pulse cycle's count, complete only after a single index
   step, slot held until taken;
@@ -771,8 +833,6 @@ common ``vox_async_fifo_chk.sv``), compiled into every simulation with
   commands, the record register never overwritten, reset values;
 * record FIFO: the common ``vox_async_fifo`` checker (Gray pointers, no write
   when full, no read when empty);
-* top: rst_ref and rst_sys held at least 4 cycles, the power-up order
-  (rst_sys ends after 3 clk_ref edges in rst_ref and then 2 clk_sys edges),
-  ``fault_sys`` equal to a
-  settled ``fault``, ``fault`` high during rst_ref, record types on m_evt,
+* top: rst_ref and rst_sys held at least 4 cycles, ``fault_sys`` equal to
+  a settled ``fault``, ``fault`` high during rst_ref, record types on m_evt,
   reset values.
