@@ -81,7 +81,7 @@ rst_sys            in    1      synchronous, active high; hold >= 4 cycles (see 
 cfg_half           in    16     TCK half-period in clk_sys cycles; below 4 counts as 4
 cfg_sample_dly     in    16     TDO sample delay in clk_sys cycles; 0 counts as 1
 s_cmd_valid        in    1      command or data word valid
-s_cmd_ready        out   1      0 from the first edge that samples rst_sys to one edge after
+s_cmd_ready        out   1      0 from the first edge that samples rst_sys high to the first that samples it low
 s_cmd_data         in    32     command or data word
 m_tdo_valid        out   1      0; a TDO word waits
 m_tdo_ready        in    1      TDO sink ready
@@ -354,13 +354,14 @@ cycles. The period starts at its *start edge* e:
    sync first flop samples pin              at e+H+D-2 = e+5 ^
    TDO bit k taken (capture)                       at e+H+D = e+7 ^
 
-TMS, TDI and trst_n therefore change only at an edge that leaves TCK low and
-is followed by H cycles of TCK low before the next rise: the edge that drops
+TMS and TDI therefore change only at an edge that leaves TCK low and is
+followed by H cycles of TCK low before the next rise: the edge that drops
 TCK, or (after a stop or from idle, when TCK is already low) the start edge
-of the next period. There they are stable for H cycles before every rise and
-H cycles after it. ``trst_n`` changes only at start edges, at the edge
-that ends a high phase and with rst_sys. ``tck`` high lasts exactly H cycles; ``tck`` low
-lasts at least H cycles.
+of the next period. They are stable for H cycles before every rise and H
+cycles after it. ``trst_n`` changes only at start edges, at the edge that
+ends a high phase, at an edge that samples rst_sys high and at the first
+edge after it, always with TCK low after the edge. ``tck`` high lasts
+exactly H cycles; ``tck`` low lasts at least H cycles.
 
 TDO sampling and the round-trip rule
 ------------------------------------
@@ -404,7 +405,8 @@ edge e if, before e:
 ``s_cmd_ready = accept_enable and (input register empty or its word is taken
 at this edge)``, so words that are taken at once flow at one a cycle.
 ``accept_enable`` is a flop cleared by rst_sys and set at every edge without
-it.
+it, so ready is low after every edge that samples rst_sys high and can be
+high again after the first edge that samples it low.
 
 Sequencer
 ---------
@@ -477,7 +479,11 @@ Flow control
 TCK stops low, at the edge that ends a high phase, when the next bit is not
 ready, and in no other case. The pins hold (trst_n returns to 1), the
 tracker holds, and the engine resumes with the bit it waited for: no bit is
-skipped, repeated or sent twice. Two causes:
+skipped, repeated or sent twice. The next bit is not ready when no command
+that sends periods is loaded (the stream has ended or is late, a WAIT runs,
+words that send no period are being consumed: see `Sequencing`_), or, while
+a SHIFT runs, for one of two causes (``status_stalled`` is then 1 while TCK
+is stopped):
 
 * **data word missing**: a SHIFT's data register is empty. The data register
   empties at the start edge that takes the word's 32nd bit or the SHIFT's
@@ -558,8 +564,11 @@ from the inputs. The synchronizer is not reset.
   least 4 clk_sys cycles: hold rst_sys for 4 or more.
 * rst_sys during a period ends it at once: ``tck`` drops at the first edge
   that samples rst_sys, at the same edge as trst_n, so the target's TAP is
-  reset while the shortened phase ends. Words in flight are dropped; a TDO
-  word not yet taken is lost with them.
+  reset while the shortened phase ends. A target whose trst_n is not
+  connected sees a high phase as short as one clk_sys cycle there; its
+  falling-edge flops (TDO, update latches) are then not protected by the
+  reset. Words in flight are dropped; a TDO word not yet taken is lost with
+  them.
 * Idle levels: TMS = 1 keeps a target in Test-Logic-Reset if TCK moves; TDI
   = 1 is the level of the target's pull-up.
 
@@ -580,6 +589,8 @@ vox_lbist
   engine's trst_n is high except during rst_sys and during TRST. Hand the TAP
   back when ``status_tap_state`` is Test-Logic-Reset and ``status_idle`` is 1.
 * Five TMS = 1: MOVE to Test-Logic-Reset (always five periods).
+* Budget: at HALF = 4 a period is 8 cycles, so the 10,000-cycle target of
+  the counting-sequence test is 1,250 periods, commands back to back.
 
 vox_spi2jtag
 ------------
@@ -604,6 +615,45 @@ most the threshold T - 4 (vox_scan's no-trip bound): at the largest H, 2H =
 threshold, 64, H must be at most 30. A WAIT under EXTEST adds N + 2 cycles to
 one low phase and trips the guard when 2H + N + 2 exceeds T - 4.
 
+Unit interfaces
+===============
+
+One module per file in ``rtl/``, prefix ``vox_jtag_master_``; shared
+constants in ``rtl/vox_jtag_master_defs.vh``, which includes
+``rtl/vox_defs.vh``. All units are clk_sys with rst_sys; the top level
+``rtl/vox_jtag_master.v`` fixes every connection and forms ``status_idle``
+(``cmd_idle`` and ``tck_stopped`` and not ``sample_pending``), which is also
+``settings_load``, and ``status_stalled`` (``cmd_run`` and ``tck_stopped``
+and not ``bit_ready``).
+
+========  ================================================================================
+unit      ports (beyond clk_sys, rst_sys)
+========  ================================================================================
+cmd       ERR_EVT_TYPE; s_cmd valid/ready/data; m_err valid/ready/data; in err_clear;
+          out status_error; out bit_ready, bit_tms, bit_tdi, bit_trst_n, bit_capture
+          (a SHIFT with CAPTURE), bit_last (the command's last bit), all from flops and
+          tdo_room; in period_start (the bit is taken at this edge), tck_stopped,
+          tdo_room; out cmd_idle (input register empty and IDLE), cmd_run (RUN)
+tck       in cfg_half, settings_load, bit_ready, bit_tms, bit_tdi, bit_trst_n; out
+          period_start = bit_ready and (tck_stopped or high_end_now), tck_stopped (no
+          period in progress), rise_now (tck rises at this edge), high_end_now (the
+          high phase ends at this edge); out tck, tms, tdi, trst_n, tap_state (flops)
+tdo       in cfg_sample_dly, settings_load, tdo (pin), period_start, rise_now,
+          high_end_now, bit_capture, bit_last (latched at period_start for the period
+          in progress); m_tdo valid/ready/data; out tdo_room, sample_pending (flop)
+move      in state[4], target[4]; out path_len[3], path_tms[7] (first period in bit
+          0): the MOVE path table; targets other than the five non-reset stable
+          states give five TMS = 1
+tap_next  in state[4], tms; out state_next[4]: the 1149.1 table of vox_scan's
+          TAP controller
+========  ================================================================================
+
+Internal timing that the units agree on: ``period_start``, ``rise_now`` and
+``high_end_now`` are true in the cycle before the edge they name, from flops
+only (the phase counter's last-cycle flag is registered from ``count == 2``,
+so no 16-bit compare sits in front of them). The phase counter loads H at a
+start edge and at a rise and counts down by one each edge.
+
 Checkers
 ========
 
@@ -620,11 +670,16 @@ after the first rst_sys:
   start edge;
 * the tracker against an independent 1149.1 next-state table in the checker
   at every rise, and Test-Logic-Reset while ``trst_n`` is low; tracker equal
-  to the plan state while TCK is stopped or high;
+  to the plan state while TCK is stopped or high; every MOVE path, walked
+  through the checker's table from the plan state, reaches its target and is
+  as short as the checker's breadth-first search finds (five TMS = 1 to
+  Test-Logic-Reset);
 * no dead cycle: a high phase that ends with the next bit ready starts the
   next period; a stopped TCK with the next bit ready starts at the next edge;
   a TMS, RUNTEST or TRST word waiting in the input register when the previous
-  command's last bit starts never lets TCK stop at that period's end;
+  command's last bit starts never lets TCK stop at that period's end; a data
+  word waiting when a SHIFT starts the 32nd bit of its data register never
+  lets TCK stop at that period's end, except for TDO room;
 * TDO: a sample never finds the packing register holding a complete word; at
   most one sample is pending; the sample is ``min(D, H)`` after its rise;
 * settings change only at edges before which the engine was idle.
