@@ -1,0 +1,1 @@
+rtl/checkers/vox_jtag_master_chk.sv
