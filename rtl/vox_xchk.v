@@ -199,21 +199,22 @@ module vox_xchk #(
       .m_rec_data    (cfg_rec_data)
   );
 
-  vox_xchk_evt_arb u_evt_arb (
-      .clk_sys         (clk_sys),
-      .rst_sys         (rst_sys),
-      .s_bucket_valid  (bucket_rec_valid),
-      .s_bucket_ready  (bucket_rec_ready),
-      .s_bucket_data   (bucket_rec_data),
-      .s_selftest_valid(selftest_rec_valid),
-      .s_selftest_ready(selftest_rec_ready),
-      .s_selftest_data (selftest_rec_data),
-      .s_cfg_rec_valid (cfg_rec_valid),
-      .s_cfg_rec_ready (cfg_rec_ready),
-      .s_cfg_rec_data  (cfg_rec_data),
-      .m_evt_valid     (m_evt_valid),
-      .m_evt_ready     (m_evt_ready),
-      .m_evt_data      (m_evt_data)
+  // Input 0 highest: disagreement and fault records report the safety
+  // outputs; config records last, as their source waits without loss while
+  // the other two can only drop.
+  localparam integer EVT_ARB_INPUTS = 3;
+
+  vox_evt_arb #(
+      .N_IN(EVT_ARB_INPUTS)
+  ) u_evt_arb (
+      .clk_sys(clk_sys),
+      .rst_sys(rst_sys),
+      .s_valid({cfg_rec_valid, selftest_rec_valid, bucket_rec_valid}),
+      .s_ready({cfg_rec_ready, selftest_rec_ready, bucket_rec_ready}),
+      .s_data ({cfg_rec_data, selftest_rec_data, bucket_rec_data}),
+      .m_valid(m_evt_valid),
+      .m_ready(m_evt_ready),
+      .m_data (m_evt_data)
   );
 
 endmodule

@@ -1,7 +1,8 @@
 // Configuration controller: parses s_cfg words into a shadow set (safe set,
 // MISMATCH_WEIGHT, FAULT_LIMIT), commits it whole in one clk_sys cycle unless
 // the fault is latched, starts comparator self-tests, reads back either set,
-// STATUS and the counts, and reports COMMIT, CFG_ERROR and READBACK records.
+// STATUS and the counts. The common vox_cfg_front holds the input and record
+// registers, the checks, the poison and the commit count.
 
 module vox_xchk_cfg_ctrl #(
     parameter integer              N_PINS                = 16,
@@ -39,14 +40,12 @@ module vox_xchk_cfg_ctrl #(
   // Pin vectors are widened to every addressable bank so that a bank select
   // is always in range; the bits beyond N_PINS are constant 0.
   localparam integer PADDED_PINS = CFG_MAX_BANKS * CFG_BANK_WIDTH;
-  localparam integer TAG_WIDTH = EVT_TAG_MSB - EVT_TAG_LSB + 1;
   localparam integer RECORD_VALUE_WIDTH = EVT_VALUE_MSB - EVT_VALUE_LSB + 1;
   localparam integer WORD_VALUE_WIDTH = CFG_VALUE_MSB - CFG_VALUE_LSB + 1;
   localparam [XCHK_WEIGHT_WIDTH-1:0] RESET_WEIGHT = RESET_MISMATCH_WEIGHT[XCHK_WEIGHT_WIDTH-1:0];
   localparam [XCHK_LIMIT_WIDTH-1:0] RESET_LIMIT = RESET_FAULT_LIMIT[XCHK_LIMIT_WIDTH-1:0];
   localparam integer WEIGHT_PAD = XCHK_LIMIT_WIDTH - XCHK_WEIGHT_WIDTH;
   localparam [XCHK_LIMIT_WIDTH-1:0] RESET_LEVEL = RESET_LIMIT - {{WEIGHT_PAD{1'b0}}, RESET_WEIGHT};
-  localparam [TAG_WIDTH-1:0] COMMIT_TAG = 0;
 
   // The padding and the reset set rely on these ranges; the top level checks
   // them too, this keeps the unit safe when instanced alone.
@@ -64,20 +63,69 @@ module vox_xchk_cfg_ctrl #(
     end
   endgenerate
 
-  // ------------------------------------------------------------ input register
-  reg word_valid_reg;
-  reg [31:0] word_reg;
+  // ------------------------------------------------------------ front end
+  wire [7:0] word_index;
+  wire [WORD_VALUE_WIDTH-1:0] word_value;
+  wire word_is_read;
+  wire word_is_shadow_read;
+  wire [5:0] word_field_index;
+  wire word_is_command;
+  wire field_ok;
+  wire value_ok;
+  wire value_low;
+  wire [RECORD_VALUE_WIDTH-1:0] read_value;
+  wire [RECORD_VALUE_WIDTH-1:0] refuse_code;
+  wire write_en;
+  wire commit_en;
+  wire reload_en;
+  wire command_en;
+  wire poisoned;
+  wire [RECORD_VALUE_WIDTH-1:0] commit_count;
 
-  wire [7:0] word_index = word_reg[CFG_INDEX_MSB:CFG_INDEX_LSB];
-  wire [WORD_VALUE_WIDTH-1:0] word_value = word_reg[CFG_VALUE_MSB:CFG_VALUE_LSB];
-  wire word_is_read = word_index[CFG_READ_BIT];
-  // In a READ, index bit 6 selects the shadow set; in a write it marks the
-  // commands, which are not fields.
-  wire word_is_shadow_read = word_is_read && word_index[CFG_SHADOW_BIT];
-  wire word_names_field = word_is_read || !word_index[CFG_SHADOW_BIT];
-  // The record tag: the field, with bit 6 set for a shadow READ.
-  wire [TAG_WIDTH-1:0] word_tag = word_index[TAG_WIDTH-1:0];
-  wire [7:0] word_field = {2'b00, word_index[CFG_SHADOW_BIT-1:0]};
+  // No word is held: a SELFTEST that cannot start is refused (code 7), not
+  // delayed, and the COMMIT record is sent when the COMMIT applies.
+  vox_cfg_front #(
+      .COMMIT_ACK(0)
+  ) u_front (
+      .clk_sys         (clk_sys),
+      .rst_sys         (rst_sys),
+      .s_cfg_valid     (s_cfg_valid),
+      .s_cfg_ready     (s_cfg_ready),
+      .s_cfg_data      (s_cfg_data),
+      // Every word applies one edge after its handshake, so neither the
+      // word's presence nor its verdict is needed here; no acknowledge.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .word_valid      (),
+      .word_ok         (),
+      .commit_ack_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .word_index      (word_index),
+      .word_value      (word_value),
+      .word_is_read    (word_is_read),
+      .word_is_shadow  (word_is_shadow_read),
+      .word_field      (word_field_index),
+      .word_is_command (word_is_command),
+      .field_ok        (field_ok),
+      .value_ok        (value_ok),
+      .value_low       (value_low),
+      .read_value      (read_value),
+      .refuse_code     (refuse_code),
+      .word_hold       (1'b0),
+      .commit_ack_valid(1'b0),
+      .write_en        (write_en),
+      .commit_en       (commit_en),
+      .reload_en       (reload_en),
+      .command_en      (command_en),
+      .poisoned        (poisoned),
+      .commit_count    (commit_count),
+      .m_rec_valid     (m_rec_valid),
+      .m_rec_ready     (m_rec_ready),
+      .m_rec_data      (m_rec_data)
+  );
+
+  // Index bit 6 marks the commands in a write; they are not fields.
+  wire word_names_field = !word_is_command;
+  wire [7:0] word_field = {2'b00, word_field_index};
   wire [BANK_SEL_WIDTH-1:0] word_bank = word_field[BANK_SEL_WIDTH-1:0];
   // Field with the bank number cleared, as an index of the field map.
   wire [7:0] word_field_base = {word_field[7:BANK_SEL_WIDTH], {BANK_SEL_WIDTH{1'b0}}};
@@ -94,10 +142,6 @@ module vox_xchk_cfg_ctrl #(
   // limit - weight of the active set, kept as a flop so that the fault
   // compare needs no subtractor.
   reg [XCHK_LIMIT_WIDTH-1:0] active_level_reg;
-  reg poison_reg;
-  reg [RECORD_VALUE_WIDTH-1:0] commit_count_reg;
-  reg rec_valid_reg;
-  reg [31:0] rec_data_reg;
 
   // The set a READ reads: the shadow for a shadow READ, else the active set.
   wire [N_PINS-1:0] read_o_set = word_is_shadow_read ? shadow_o_reg : active_o_reg;
@@ -120,7 +164,7 @@ module vox_xchk_cfg_ctrl #(
     read_oe_padded[N_PINS-1:0] = read_oe_set;
   end
 
-  // ------------------------------------------------------------ word decode
+  // ------------------------------------------------------------ field table
   wire [CFG_BANK_WIDTH-1:0] bank_pins = pin_exists[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
   wire bank_in_range = ({1'b0, word_bank} < N_BANKS[BANK_SEL_WIDTH:0]);
   wire field_is_bank_o = word_names_field && (word_field_base == CFG_SAFE_O_BASE) && bank_in_range;
@@ -134,19 +178,18 @@ module vox_xchk_cfg_ctrl #(
   wire field_is_read_only = field_is_status || field_is_commit_count || field_is_disc_count;
   wire field_is_writable = field_is_bank || field_is_weight || field_is_limit;
   wire word_is_commit = (word_index == CFG_COMMIT);
-  wire word_is_discard = (word_index == CFG_DISCARD);
   wire word_is_selftest = (word_index == CFG_SELFTEST);
 
   // The read-only fields have no shadow and cannot be written: only an active
-  // READ names them.
+  // READ names them. SELFTEST is the unit's one command; COMMIT and DISCARD
+  // are the front end's.
   wire read_only_ok = field_is_read_only && word_is_read && !word_is_shadow_read;
-  wire index_ok = field_is_writable || read_only_ok || word_is_commit || word_is_discard ||
-      word_is_selftest;
+  assign field_ok = field_is_writable || read_only_ok || word_is_selftest;
 
   // Bits outside a field must be 0: above a bank's 16 pins, beyond N_PINS
   // in the last bank, above the weight's 8 and the limit's 16 bits, above
-  // the SELFTEST pin number (which must name a pin), and anywhere in a
-  // COMMIT, DISCARD or READ.
+  // the SELFTEST pin number (which must name a pin). The front end checks
+  // the value of a READ, COMMIT and DISCARD.
   wire bank_value_ok = (word_value[WORD_VALUE_WIDTH-1:CFG_BANK_WIDTH] == 0) &&
       ((word_value[CFG_BANK_WIDTH-1:0] & ~bank_pins) == 0);
   wire weight_value_ok = (word_value[WORD_VALUE_WIDTH-1:XCHK_WEIGHT_WIDTH] == 0);
@@ -154,61 +197,39 @@ module vox_xchk_cfg_ctrl #(
   wire selftest_value_ok = (word_value[WORD_VALUE_WIDTH-1:XCHK_PIN_WIDTH] == 0) &&
       ({1'b0, word_value[XCHK_PIN_WIDTH-1:0]} < N_PINS[XCHK_PIN_WIDTH:0]);
   wire value_is_zero = (word_value == 0);
-  wire value_ok = word_is_read ? value_is_zero :
-                  field_is_bank ? bank_value_ok :
-                  field_is_weight ? weight_value_ok :
-                  field_is_limit ? limit_value_ok :
-                  word_is_selftest ? selftest_value_ok : value_is_zero;
-  wire below_min = !word_is_read && (field_is_weight || field_is_limit) && value_is_zero;
+  assign value_ok = field_is_bank ? bank_value_ok :
+                    field_is_weight ? weight_value_ok :
+                    field_is_limit ? limit_value_ok : selftest_value_ok;
+  assign value_low = (field_is_weight || field_is_limit) && value_is_zero;
 
-  // Codes 1 to 3 reject the word itself and poison the shadow.
-  wire word_rejected = !index_ok || !value_ok || below_min;
-  wire word_commit = !word_rejected && word_is_commit;
-  wire commit_poisoned = word_commit && poison_reg;
-  wire shadow_limit_low = ({{WEIGHT_PAD{1'b0}}, shadow_weight_reg} > shadow_limit_reg);
-  // The lock is the latched fault or the output stage's force_safe (which
-  // includes the fault that latches at this edge), so a COMMIT applied at the
-  // fault-latching edge cannot change the latched fault's safe set.
-  wire locked = fault || force_safe;
-  wire commit_fire = word_valid_reg && word_commit && !poison_reg && !locked && !shadow_limit_low;
-  wire write_o = !word_rejected && !word_is_read && field_is_bank_o;
-  wire write_oe = !word_rejected && !word_is_read && field_is_bank_oe;
-  wire write_weight = !word_rejected && !word_is_read && field_is_weight;
-  wire write_limit = !word_rejected && !word_is_read && field_is_limit;
-  wire word_discard = !word_rejected && word_is_discard;
+  // The commit rule. The lock is the latched fault or the output stage's
+  // force_safe (which includes the fault that latches at this edge), so a
+  // COMMIT applied at the fault-latching edge cannot change the latched
+  // fault's safe set; a shadow whose limit is below its weight is refused.
   // A SELFTEST while one runs or cools down is refused, so that a stream of
-  // SELFTEST words cannot keep a pin out of the comparison.
-  wire word_selftest = !word_rejected && word_is_selftest && !selftest_busy;
-  wire selftest_refused = !word_rejected && word_is_selftest && selftest_busy;
-  wire word_readback = !word_rejected && word_is_read;
-  // Accepted writes, DISCARD and SELFTEST are the only words without a
-  // record; this depends on flops only (the self-test's busy flag, never
-  // the fault), so s_cfg_ready comes from flops only.
-  wire word_makes_record = !(write_o || write_oe || write_weight || write_limit ||
-      word_discard || word_selftest);
-
-  reg [RECORD_VALUE_WIDTH-1:0] error_code;
+  // SELFTEST words cannot keep a pin out of the comparison. Both refusals
+  // depend on flops only, never on a combinational input, so s_cfg_ready
+  // comes from flops only.
+  wire shadow_limit_low = ({{WEIGHT_PAD{1'b0}}, shadow_weight_reg} > shadow_limit_reg);
+  wire locked = fault || force_safe;
+  reg [RECORD_VALUE_WIDTH-1:0] refuse_code_mux;
 
   always @* begin
-    if (!index_ok) begin
-      error_code = CFG_ERR_BAD_INDEX;
-    end else if (!value_ok) begin
-      error_code = CFG_ERR_BAD_VALUE;
-    end else if (below_min) begin
-      error_code = CFG_ERR_BELOW_MIN;
-    end else if (commit_poisoned) begin
-      // Poison takes precedence over the lock: a refused COMMIT never leaves
-      // a partly rejected shadow waiting for a retry.
-      error_code = CFG_ERR_POISONED;
-    end else if (selftest_refused) begin
-      error_code = CFG_ERR_SELFTEST_BUSY;
-    end else if (locked) begin
-      error_code = CFG_ERR_LOCKED;
-    end else begin
-      // The one error left: a COMMIT whose shadow limit is below its weight.
-      error_code = CFG_ERR_LIMIT_BELOW_WEIGHT;
+    refuse_code_mux = {RECORD_VALUE_WIDTH{1'b0}};
+    if (word_is_selftest) begin
+      if (selftest_busy) begin
+        refuse_code_mux = CFG_ERR_SELFTEST_BUSY;
+      end
+    end else if (word_is_commit) begin
+      if (locked) begin
+        refuse_code_mux = CFG_ERR_LOCKED;
+      end else if (shadow_limit_low) begin
+        refuse_code_mux = CFG_ERR_LIMIT_BELOW_WEIGHT;
+      end
     end
   end
+
+  assign refuse_code = refuse_code_mux;
 
   // STATUS as it stands in the cycle the READ is applied.
   reg [RECORD_VALUE_WIDTH-1:0] status_value;
@@ -216,47 +237,35 @@ module vox_xchk_cfg_ctrl #(
   always @* begin
     status_value = {RECORD_VALUE_WIDTH{1'b0}};
     status_value[STATUS_FAULT_BIT] = fault;
-    status_value[STATUS_POISONED_BIT] = poison_reg;
+    status_value[STATUS_POISONED_BIT] = poisoned;
     status_value[STATUS_CAUSE_LIMIT_BIT] = fault_cause[FAULT_CAUSE_LIMIT_BIT];
     status_value[STATUS_CAUSE_SELFTEST_BIT] = fault_cause[FAULT_CAUSE_SELFTEST_BIT];
   end
 
   // Every source is a flop or a gate of flops and every select comes from the
   // input register, so the value mux sits between two register stages.
-  reg [RECORD_VALUE_WIDTH-1:0] read_value;
+  reg [RECORD_VALUE_WIDTH-1:0] read_value_mux;
 
   always @* begin
-    read_value = {RECORD_VALUE_WIDTH{1'b0}};
+    read_value_mux = {RECORD_VALUE_WIDTH{1'b0}};
     if (field_is_bank_o) begin
-      read_value[CFG_BANK_WIDTH-1:0] = read_o_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+      read_value_mux[CFG_BANK_WIDTH-1:0] = read_o_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
     end else if (field_is_bank_oe) begin
-      read_value[CFG_BANK_WIDTH-1:0] = read_oe_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
+      read_value_mux[CFG_BANK_WIDTH-1:0] = read_oe_padded[word_bank*CFG_BANK_WIDTH+:CFG_BANK_WIDTH];
     end else if (field_is_weight) begin
-      read_value[XCHK_WEIGHT_WIDTH-1:0] = read_weight_set;
+      read_value_mux[XCHK_WEIGHT_WIDTH-1:0] = read_weight_set;
     end else if (field_is_limit) begin
-      read_value[XCHK_LIMIT_WIDTH-1:0] = read_limit_set;
+      read_value_mux[XCHK_LIMIT_WIDTH-1:0] = read_limit_set;
     end else if (field_is_status) begin
-      read_value = status_value;
+      read_value_mux = status_value;
     end else if (field_is_commit_count) begin
-      read_value = commit_count_reg;
+      read_value_mux = commit_count;
     end else begin
-      read_value[XCHK_COUNT_WIDTH-1:0] = disc_count;
+      read_value_mux[XCHK_COUNT_WIDTH-1:0] = disc_count;
     end
   end
 
-  wire [RECORD_VALUE_WIDTH-1:0] commit_count_next = commit_count_reg + 1'b1;
-
-  reg  [                  31:0] record_next;
-
-  always @* begin
-    if (commit_fire) begin
-      record_next = {EVT_COMMIT, 1'b0, COMMIT_TAG, commit_count_next};
-    end else if (word_readback) begin
-      record_next = {EVT_READBACK, 1'b0, word_tag, read_value};
-    end else begin
-      record_next = {EVT_CFG_ERROR, 1'b0, word_tag, error_code};
-    end
-  end
+  assign read_value = read_value_mux;
 
   // ------------------------------------------------------------ next state
   // A bank write replaces the 16 pins of the addressed bank; pin p sits in
@@ -275,42 +284,41 @@ module vox_xchk_cfg_ctrl #(
     end
   endgenerate
 
-  reg [           N_PINS-1:0] shadow_o_next;
-  reg [           N_PINS-1:0] shadow_oe_next;
-  reg [XCHK_WEIGHT_WIDTH-1:0] shadow_weight_next;
-  reg [ XCHK_LIMIT_WIDTH-1:0] shadow_limit_next;
-  reg                         poison_next;
+  wire                         write_o = write_en && field_is_bank_o;
+  wire                         write_oe = write_en && field_is_bank_oe;
+  wire                         write_weight = write_en && field_is_weight;
+  wire                         write_limit = write_en && field_is_limit;
+
+  reg  [           N_PINS-1:0] shadow_o_next;
+  reg  [           N_PINS-1:0] shadow_oe_next;
+  reg  [XCHK_WEIGHT_WIDTH-1:0] shadow_weight_next;
+  reg  [ XCHK_LIMIT_WIDTH-1:0] shadow_limit_next;
 
   always @* begin
     shadow_o_next = shadow_o_reg;
     shadow_oe_next = shadow_oe_reg;
     shadow_weight_next = shadow_weight_reg;
     shadow_limit_next = shadow_limit_reg;
-    poison_next = poison_reg;
-    if (word_valid_reg) begin
-      if (word_rejected) begin
-        poison_next = 1'b1;
-      end else if (commit_poisoned || word_discard) begin
-        shadow_o_next = active_o_reg;
-        shadow_oe_next = active_oe_reg;
-        shadow_weight_next = active_weight_reg;
-        shadow_limit_next = active_limit_reg;
-        poison_next = 1'b0;
-      end else if (write_o) begin
-        shadow_o_next = shadow_o_written;
-      end else if (write_oe) begin
-        shadow_oe_next = shadow_oe_written;
-      end else if (write_weight) begin
-        shadow_weight_next = word_value[XCHK_WEIGHT_WIDTH-1:0];
-      end else if (write_limit) begin
-        shadow_limit_next = word_value[XCHK_LIMIT_WIDTH-1:0];
-      end
+    if (reload_en) begin
+      shadow_o_next = active_o_reg;
+      shadow_oe_next = active_oe_reg;
+      shadow_weight_next = active_weight_reg;
+      shadow_limit_next = active_limit_reg;
+    end else if (write_o) begin
+      shadow_o_next = shadow_o_written;
+    end else if (write_oe) begin
+      shadow_oe_next = shadow_oe_written;
+    end else if (write_weight) begin
+      shadow_weight_next = word_value[XCHK_WEIGHT_WIDTH-1:0];
+    end else if (write_limit) begin
+      shadow_limit_next = word_value[XCHK_LIMIT_WIDTH-1:0];
     end
   end
 
   // The whole shadow moves into the active set in the one cycle that commits.
   // The commit rule keeps shadow limit >= shadow weight, so the level does
   // not wrap.
+  wire commit_fire = commit_en;
   wire [XCHK_LIMIT_WIDTH-1:0] shadow_level =
       shadow_limit_reg - {{WEIGHT_PAD{1'b0}}, shadow_weight_reg};
   wire [N_PINS-1:0] active_o_next = commit_fire ? shadow_o_reg : active_o_reg;
@@ -320,20 +328,8 @@ module vox_xchk_cfg_ctrl #(
   wire [XCHK_LIMIT_WIDTH-1:0] active_limit_next = commit_fire ? shadow_limit_reg : active_limit_reg;
   wire [XCHK_LIMIT_WIDTH-1:0] active_level_next = commit_fire ? shadow_level : active_level_reg;
 
-  // A word is taken only when its record, if it makes one, has a free record
-  // register on the edge that applies it. accept_en_reg holds ready low under
-  // rst_sys without a combinational path from the reset net to the port.
-  reg accept_en_reg;
-
-  assign s_cfg_ready = accept_en_reg && !rec_valid_reg && !(word_valid_reg && word_makes_record);
-
-  wire cfg_handshake = s_cfg_valid && s_cfg_ready;
-
   always @(posedge clk_sys) begin
     if (rst_sys) begin
-      accept_en_reg     <= 1'b0;
-      word_valid_reg    <= 1'b0;
-      word_reg          <= 32'd0;
       shadow_o_reg      <= RESET_SAFE_O;
       shadow_oe_reg     <= RESET_SAFE_OE;
       shadow_weight_reg <= RESET_WEIGHT;
@@ -343,16 +339,7 @@ module vox_xchk_cfg_ctrl #(
       active_weight_reg <= RESET_WEIGHT;
       active_limit_reg  <= RESET_LIMIT;
       active_level_reg  <= RESET_LEVEL;
-      poison_reg        <= 1'b0;
-      commit_count_reg  <= {RECORD_VALUE_WIDTH{1'b0}};
-      rec_valid_reg     <= 1'b0;
-      rec_data_reg      <= 32'd0;
     end else begin
-      accept_en_reg  <= 1'b1;
-      word_valid_reg <= cfg_handshake;
-      if (cfg_handshake) begin
-        word_reg <= s_cfg_data;
-      end
       shadow_o_reg      <= shadow_o_next;
       shadow_oe_reg     <= shadow_oe_next;
       shadow_weight_reg <= shadow_weight_next;
@@ -362,16 +349,6 @@ module vox_xchk_cfg_ctrl #(
       active_weight_reg <= active_weight_next;
       active_limit_reg  <= active_limit_next;
       active_level_reg  <= active_level_next;
-      poison_reg        <= poison_next;
-      if (commit_fire) begin
-        commit_count_reg <= commit_count_next;
-      end
-      if (word_valid_reg && word_makes_record) begin
-        rec_valid_reg <= 1'b1;
-        rec_data_reg  <= record_next;
-      end else if (m_rec_ready) begin
-        rec_valid_reg <= 1'b0;
-      end
     end
   end
 
@@ -380,9 +357,8 @@ module vox_xchk_cfg_ctrl #(
   assign weight         = active_weight_reg;
   assign limit          = active_limit_reg;
   assign fault_level    = active_level_reg;
-  assign selftest_start = word_valid_reg && word_selftest;
+  // The front end's command strobe: SELFTEST is the unit's only command.
+  assign selftest_start = command_en;
   assign selftest_pin   = word_value[XCHK_PIN_WIDTH-1:0];
-  assign m_rec_valid    = rec_valid_reg;
-  assign m_rec_data     = rec_data_reg;
 
 endmodule

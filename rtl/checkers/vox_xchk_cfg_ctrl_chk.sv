@@ -28,16 +28,15 @@ module vox_xchk_cfg_ctrl_chk #(
     input logic              m_rec_valid,
     input logic              m_rec_ready,
     input logic [      31:0] m_rec_data,
-    input logic              word_valid_reg,
-    input logic [      31:0] word_reg,
+    input logic              word_valid,
+    input logic [      31:0] cfg_word,
     input logic              word_makes_record,
     input logic              commit_fire,
     input logic [N_PINS-1:0] shadow_o_reg,
     input logic [N_PINS-1:0] shadow_oe_reg,
     input logic [       7:0] shadow_weight_reg,
     input logic [      15:0] shadow_limit_reg,
-    input logic              rec_valid_reg,
-    input logic              poison_reg
+    input logic              poisoned
 );
 
   `include "vox_xchk_defs.vh"
@@ -74,11 +73,11 @@ module vox_xchk_cfg_ctrl_chk #(
   // One-expression form for the formal flow.
   a_commit_only_unlocked :
   assert property (@(posedge clk_sys) disable iff (rst_sys)
-      commit_fire |-> !fault && !force_safe && !poison_reg && word_valid_reg &&
-      word_reg[CFG_INDEX_MSB:CFG_INDEX_LSB] == CFG_COMMIT)
+      commit_fire |-> !fault && !force_safe && !poisoned && word_valid &&
+      cfg_word[CFG_INDEX_MSB:CFG_INDEX_LSB] == CFG_COMMIT)
   else
     $error(
-        "cfg_ctrl: commit with fault=%0b force_safe=%0b poison=%0b", fault, force_safe, poison_reg
+        "cfg_ctrl: commit with fault=%0b force_safe=%0b poison=%0b", fault, force_safe, poisoned
     );
 
   a_no_selftest_while_busy :
@@ -93,26 +92,26 @@ module vox_xchk_cfg_ctrl_chk #(
   a_reset_values :
   assert property (@(posedge clk_sys) rst_sys |=>
       safe_o == RESET_SAFE_O && safe_oe == RESET_SAFE_OE &&
-      weight == 8'(RESET_MISMATCH_WEIGHT) && limit == 16'(RESET_FAULT_LIMIT) && !poison_reg &&
+      weight == 8'(RESET_MISMATCH_WEIGHT) && limit == 16'(RESET_FAULT_LIMIT) && !poisoned &&
       !m_rec_valid && !s_cfg_ready && !selftest_start)
   else $error("cfg_ctrl: not at the parameter set after rst_sys");
 
   // ------------------------------------------------------------ self-test start
   a_selftest_from_word :
   assert property (@(posedge clk_sys) disable iff (rst_sys) selftest_start |->
-      word_valid_reg && word_reg[CFG_INDEX_MSB:CFG_INDEX_LSB] == CFG_SELFTEST &&
-      word_reg[CFG_VALUE_MSB:XCHK_PIN_WIDTH] == '0 && 32'(selftest_pin) < N_PINS &&
+      word_valid && cfg_word[CFG_INDEX_MSB:CFG_INDEX_LSB] == CFG_SELFTEST &&
+      cfg_word[CFG_VALUE_MSB:XCHK_PIN_WIDTH] == '0 && 32'(selftest_pin) < N_PINS &&
       !word_makes_record)
   else $error("cfg_ctrl: self-test started without an accepted SELFTEST word");
 
   // ------------------------------------------------------------ s_cfg
   a_ready_low_while_record :
-  assert property (@(posedge clk_sys) rec_valid_reg |-> !s_cfg_ready)
+  assert property (@(posedge clk_sys) m_rec_valid |-> !s_cfg_ready)
   else $error("cfg_ctrl: s_cfg_ready high while a config record waits");
 
   a_record_register_free :
   assert property (@(posedge clk_sys) disable iff (rst_sys)
-      word_valid_reg && word_makes_record |-> !rec_valid_reg)
+      word_valid && word_makes_record |-> !m_rec_valid)
   else $error("cfg_ctrl: a config record would overwrite a waiting one");
 
   // Environment rule: the source holds a word until it is taken.
@@ -145,4 +144,10 @@ bind vox_xchk_cfg_ctrl vox_xchk_cfg_ctrl_chk #(
     .RESET_SAFE_OE        (RESET_SAFE_OE),
     .RESET_MISMATCH_WEIGHT(RESET_MISMATCH_WEIGHT),
     .RESET_FAULT_LIMIT    (RESET_FAULT_LIMIT)
-) u_cfg_ctrl_chk (.*);
+) u_cfg_ctrl_chk (
+    .*,
+    // The waiting word and its record rule live in the common front end.
+    .word_valid(u_front.word_valid),
+    .cfg_word({word_index, word_value}),
+    .word_makes_record(u_front.word_makes_record)
+);

@@ -30,21 +30,17 @@ module tb_xchk_evt_arb;
   wire m_evt_valid;
   wire [31:0] m_evt_data;
 
-  vox_xchk_evt_arb u_dut (
-      .clk_sys         (clk_sys),
-      .rst_sys         (rst_sys),
-      .s_bucket_valid  (src_valid[SRC_BUCKET]),
-      .s_bucket_ready  (src_ready[SRC_BUCKET]),
-      .s_bucket_data   (src_data[SRC_BUCKET]),
-      .s_selftest_valid(src_valid[SRC_SELFTEST]),
-      .s_selftest_ready(src_ready[SRC_SELFTEST]),
-      .s_selftest_data (src_data[SRC_SELFTEST]),
-      .s_cfg_rec_valid (src_valid[SRC_CFG]),
-      .s_cfg_rec_ready (src_ready[SRC_CFG]),
-      .s_cfg_rec_data  (src_data[SRC_CFG]),
-      .m_evt_valid     (m_evt_valid),
-      .m_evt_ready     (m_evt_ready),
-      .m_evt_data      (m_evt_data)
+  vox_evt_arb #(
+      .N_IN(NUM_SRC)
+  ) u_dut (
+      .clk_sys(clk_sys),
+      .rst_sys(rst_sys),
+      .s_valid(src_valid),
+      .s_ready(src_ready),
+      .s_data ({src_data[SRC_CFG], src_data[SRC_SELFTEST], src_data[SRC_BUCKET]}),
+      .m_valid(m_evt_valid),
+      .m_ready(m_evt_ready),
+      .m_data (m_evt_data)
   );
 
   int errors = 0;
