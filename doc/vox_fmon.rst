@@ -500,11 +500,16 @@ resync due (settings stale and none in flight) or pending, and no earlier
 COMMIT still waiting for its record (a COMMIT holds the channel until its
 record is made). A due resync goes before any user command, so a stream of
 commands cannot delay it beyond the command in flight; a user command is
-offered to the bundle only in a cycle the bundle takes it. ``s_cfg_ready = accept_enable and (input empty or the
-input word applies in this cycle)``, from flops only. Writes, DISCARD and
-READs therefore flow one word a cycle while no record waits; a command waits
-in the input register while an earlier command is in flight (a COMMIT stays
-in flight up to one window plus the handshake).
+offered to the bundle only in a cycle the bundle takes it. The common config
+front end (``vox_cfg_front``, COMMIT_ACK 1, see ``doc/vox_common.rst``) holds
+the input and record registers: a command that waits for the bundle is its
+``word_hold``, and the COMMIT record of an acknowledged commit its
+``commit_ack``. ``s_cfg_ready = accept_enable and not record_valid and not
+(input_valid and (the input word makes a record or waits for the bundle))``.
+Writes and DISCARD therefore flow one word a cycle while no record waits; a
+READ holds ready low until its record is taken; a command waits in the input
+register while an earlier command is in flight (a COMMIT stays in flight up
+to one window plus the handshake).
 
 Priority of the record register: the COMMIT record of a completed commit
 first, then the input word's record.

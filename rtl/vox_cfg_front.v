@@ -48,7 +48,7 @@ module vox_cfg_front #(
   localparam [RECORD_VALUE_WIDTH-1:0] COUNT_ONE = 1;
   // The COMMIT record waits for the block's acknowledge instead of being sent
   // when the COMMIT applies.
-  localparam COMMIT_LATE = (COMMIT_ACK != 0);
+  localparam [0:0] COMMIT_LATE = (COMMIT_ACK != 0);
 
   generate
     if (COMMIT_ACK < 0 || COMMIT_ACK > 1) begin : g_bad_commit_ack
@@ -137,7 +137,7 @@ module vox_cfg_front #(
   reg [31:0] record_next;
 
   always @* begin
-    if (ack_take || (word_ok && word_is_commit)) begin
+    if (ack_take || (!COMMIT_LATE && word_ok && word_is_commit)) begin
       record_next = {EVT_COMMIT, 1'b0, COMMIT_TAG, commit_count_next};
     end else if (word_ok) begin
       // The only accepted word that makes a record here is a READ.

@@ -209,18 +209,21 @@ module vox_fmon #(
       .m_rd_data (fifo_rec_data)
   );
 
-  vox_fmon_evt_arb u_evt_arb (
-      .clk_sys        (clk_sys),
-      .rst_sys        (rst_sys),
-      .s_fifo_valid   (fifo_rec_valid),
-      .s_fifo_ready   (fifo_rec_ready),
-      .s_fifo_data    (fifo_rec_data),
-      .s_cfg_rec_valid(cfg_rec_valid),
-      .s_cfg_rec_ready(cfg_rec_ready),
-      .s_cfg_rec_data (cfg_rec_data),
-      .m_evt_valid    (m_evt_valid),
-      .m_evt_ready    (m_evt_ready),
-      .m_evt_data     (m_evt_data)
+  // Input 0 highest: the FIFO fills while clk_sys cannot drain it and can
+  // only drop, while config records wait without loss.
+  localparam integer EVT_ARB_INPUTS = 2;
+
+  vox_evt_arb #(
+      .N_IN(EVT_ARB_INPUTS)
+  ) u_evt_arb (
+      .clk_sys(clk_sys),
+      .rst_sys(rst_sys),
+      .s_valid({cfg_rec_valid, fifo_rec_valid}),
+      .s_ready({cfg_rec_ready, fifo_rec_ready}),
+      .s_data ({cfg_rec_data, fifo_rec_data}),
+      .m_valid(m_evt_valid),
+      .m_ready(m_evt_ready),
+      .m_data (m_evt_data)
   );
 
 endmodule

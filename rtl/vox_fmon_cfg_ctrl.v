@@ -2,7 +2,9 @@
 // LOW_LIMIT/HIGH_LIMIT/WINDOW set, commits it to the reference domain through
 // the command bundle, sends CLEAR and SELFTEST, resynchronizes the reference
 // domain's settings after either reset, reads back both sets, STATUS and the
-// counts, and reports COMMIT, CFG_ERROR and READBACK records.
+// counts. The common vox_cfg_front holds the input and record registers, the
+// checks, the poison and the commit count; its COMMIT record waits for the
+// bundle's acknowledge.
 
 module vox_fmon_cfg_ctrl #(
     parameter integer WINDOW = 250,
@@ -33,7 +35,6 @@ module vox_fmon_cfg_ctrl #(
   `include "vox_fmon_defs.vh"
 
   localparam integer SYNC_STAGES = 2;
-  localparam integer TAG_WIDTH = EVT_TAG_MSB - EVT_TAG_LSB + 1;
   localparam integer VALUE_WIDTH = EVT_VALUE_MSB - EVT_VALUE_LSB + 1;
   localparam integer WORD_VALUE_WIDTH = CFG_VALUE_MSB - CFG_VALUE_LSB + 1;
   // The expected count WINDOW x SYS_PER_REF must stay below the saturated
@@ -48,7 +49,6 @@ module vox_fmon_cfg_ctrl #(
   localparam [COUNT_WIDTH-1:0] RESET_LOW = LOW_LIMIT[COUNT_WIDTH-1:0];
   localparam [COUNT_WIDTH-1:0] RESET_HIGH = HIGH_LIMIT[COUNT_WIDTH-1:0];
   localparam [WINDOW_WIDTH-1:0] RESET_WINDOW = WINDOW[WINDOW_WIDTH-1:0];
-  localparam [TAG_WIDTH-1:0] COMMIT_TAG = 0;
 
   // ------------------------------------------------------------ crossings
   // Reference-domain levels, each changing at most once a window.
@@ -80,19 +80,73 @@ module vox_fmon_cfg_ctrl #(
       .q  (stale_synced)
   );
 
-  // ------------------------------------------------------------ input register
-  reg word_valid_reg;
-  reg [31:0] word_reg;
+  // ------------------------------------------------------------ front end
+  wire [7:0] word_index;
+  wire [WORD_VALUE_WIDTH-1:0] word_value;
+  wire word_is_read;
+  wire word_is_shadow_read;
+  wire [5:0] word_field_index;
+  wire word_is_command;
+  wire field_ok;
+  wire value_ok;
+  wire value_low;
+  wire [VALUE_WIDTH-1:0] read_value;
+  wire [VALUE_WIDTH-1:0] refuse_code;
+  wire word_hold;
+  wire word_ok;
+  wire commit_ack_valid;
+  wire commit_ack_ready;
+  wire write_en;
+  wire commit_en;
+  wire reload_en;
+  wire command_en;
+  wire poisoned;
+  wire [VALUE_WIDTH-1:0] commit_count;
 
-  wire [7:0] word_index = word_reg[CFG_INDEX_MSB:CFG_INDEX_LSB];
-  wire [WORD_VALUE_WIDTH-1:0] word_value = word_reg[CFG_VALUE_MSB:CFG_VALUE_LSB];
-  wire word_is_read = word_index[CFG_READ_BIT];
-  // In a READ, index bit 6 selects the shadow set; in a write it marks the
-  // commands, which are not fields.
-  wire word_is_shadow_read = word_is_read && word_index[CFG_SHADOW_BIT];
-  wire word_names_field = word_is_read || !word_index[CFG_SHADOW_BIT];
-  wire [TAG_WIDTH-1:0] word_tag = word_index[TAG_WIDTH-1:0];
-  wire [7:0] word_field = {2'b00, word_index[CFG_SHADOW_BIT-1:0]};
+  // The active set lives in the reference domain: the COMMIT record is sent
+  // when the bundle acknowledges the commit (COMMIT_ACK 1), and a command
+  // waits in the input register while the channel is busy (word_hold).
+  vox_cfg_front #(
+      .COMMIT_ACK(1)
+  ) u_front (
+      .clk_sys         (clk_sys),
+      .rst_sys         (rst_sys),
+      .s_cfg_valid     (s_cfg_valid),
+      .s_cfg_ready     (s_cfg_ready),
+      .s_cfg_data      (s_cfg_data),
+      // The strobes say when a word applies; its presence alone is not needed.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .word_valid      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .word_index      (word_index),
+      .word_value      (word_value),
+      .word_is_read    (word_is_read),
+      .word_is_shadow  (word_is_shadow_read),
+      .word_field      (word_field_index),
+      .word_is_command (word_is_command),
+      .field_ok        (field_ok),
+      .value_ok        (value_ok),
+      .value_low       (value_low),
+      .read_value      (read_value),
+      .refuse_code     (refuse_code),
+      .word_hold       (word_hold),
+      .word_ok         (word_ok),
+      .commit_ack_valid(commit_ack_valid),
+      .commit_ack_ready(commit_ack_ready),
+      .write_en        (write_en),
+      .commit_en       (commit_en),
+      .reload_en       (reload_en),
+      .command_en      (command_en),
+      .poisoned        (poisoned),
+      .commit_count    (commit_count),
+      .m_rec_valid     (m_rec_valid),
+      .m_rec_ready     (m_rec_ready),
+      .m_rec_data      (m_rec_data)
+  );
+
+  // Index bit 6 marks the commands in a write; they are not fields.
+  wire word_names_field = !word_is_command;
+  wire [7:0] word_field = {2'b00, word_field_index};
 
   // ------------------------------------------------------------ state
   reg [COUNT_WIDTH-1:0] shadow_low_reg;
@@ -101,16 +155,11 @@ module vox_fmon_cfg_ctrl #(
   reg [COUNT_WIDTH-1:0] active_low_reg;
   reg [COUNT_WIDTH-1:0] active_high_reg;
   reg [WINDOW_WIDTH-1:0] active_window_reg;
-  reg poison_reg;
-  reg [VALUE_WIDTH-1:0] commit_count_reg;
   reg commit_inflight_reg;
   reg resync_pending_reg;
   reg resync_inflight_reg;
-  reg rec_valid_reg;
-  reg [31:0] rec_data_reg;
-  reg accept_en_reg;
 
-  // ------------------------------------------------------------ word decode
+  // ------------------------------------------------------------ field table
   wire field_is_low = word_names_field && (word_field == CFG_LOW_LIMIT);
   wire field_is_high = word_names_field && (word_field == CFG_HIGH_LIMIT);
   wire field_is_window = word_names_field && (word_field == CFG_WINDOW);
@@ -120,18 +169,18 @@ module vox_fmon_cfg_ctrl #(
   wire field_is_commit_count = word_names_field && (word_field == CFG_COMMIT_COUNT);
   wire field_is_read_only = field_is_status || field_is_latest || field_is_commit_count;
   wire word_is_commit = (word_index == CFG_COMMIT);
-  wire word_is_discard = (word_index == CFG_DISCARD);
   wire word_is_clear = (word_index == CFG_CLEAR);
   wire word_is_selftest = (word_index == CFG_SELFTEST);
-  wire word_is_command = word_is_commit || word_is_discard || word_is_clear || word_is_selftest;
+  wire word_is_own_command = word_is_clear || word_is_selftest;
 
-  // The read-only fields have no shadow and cannot be written.
+  // The read-only fields have no shadow and cannot be written. CLEAR and
+  // SELFTEST are the unit's commands; COMMIT and DISCARD the front end's.
   wire read_only_ok = field_is_read_only && word_is_read && !word_is_shadow_read;
-  wire index_ok = field_is_setting || read_only_ok || word_is_command;
+  assign field_ok = field_is_setting || read_only_ok || word_is_own_command;
 
   // Bits outside a field must be 0. A HIGH_LIMIT at the saturated count
   // could never be exceeded, and a WINDOW above WINDOW_MAX would let the
-  // expected count overflow.
+  // expected count overflow. CLEAR and SELFTEST carry value 0.
   wire [COUNT_WIDTH-1:0] value_count = word_value[COUNT_WIDTH-1:0];
   wire [WINDOW_WIDTH-1:0] value_window = word_value[WINDOW_WIDTH-1:0];
   wire count_bits_ok = (word_value[WORD_VALUE_WIDTH-1:COUNT_WIDTH] == 0);
@@ -147,46 +196,18 @@ module vox_fmon_cfg_ctrl #(
       assign window_not_above_max = 1'b1;
     end
   endgenerate
-  wire value_ok = word_is_read ? value_is_zero :
-                  field_is_low ? count_bits_ok :
-                  field_is_high ? count_bits_ok && (value_count != COUNT_MAX) :
-                  field_is_window ? window_bits_ok && window_not_above_max :
-                  value_is_zero;
-  wire below_minimum = !word_is_read &&
-      ((field_is_low && (value_count == 0)) || (field_is_window && (value_window < WINDOW_MIN)));
+  assign value_ok = field_is_low ? count_bits_ok :
+                    field_is_high ? count_bits_ok && (value_count != COUNT_MAX) :
+                    field_is_window ? window_bits_ok && window_not_above_max :
+                    value_is_zero;
+  assign value_low = (field_is_low && (value_count == 0)) ||
+      (field_is_window && (value_window < WINDOW_MIN));
 
-  // Codes 1 to 3 reject the word itself and poison the shadow.
-  wire word_rejected = !index_ok || !value_ok || below_minimum;
-  wire word_commit = !word_rejected && word_is_commit;
-  wire commit_poisoned = word_commit && poison_reg;
-  wire commit_crossed = word_commit && !poison_reg && (shadow_low_reg >= shadow_high_reg);
-  wire commit_send = word_commit && !poison_reg && !commit_crossed;
-  wire clear_send = !word_rejected && word_is_clear;
-  wire selftest_send = !word_rejected && word_is_selftest;
-  wire word_sends = commit_send || clear_send || selftest_send;
-  wire write_low = !word_rejected && !word_is_read && field_is_low;
-  wire write_high = !word_rejected && !word_is_read && field_is_high;
-  wire write_window = !word_rejected && !word_is_read && field_is_window;
-  wire word_discard = !word_rejected && word_is_discard;
-  wire word_readback = !word_rejected && word_is_read;
-  wire word_makes_record = word_rejected || commit_poisoned || commit_crossed || word_readback;
-
-  reg [VALUE_WIDTH-1:0] error_code;
-
-  always @* begin
-    if (!index_ok) begin
-      error_code = CFG_ERR_BAD_INDEX;
-    end else if (!value_ok) begin
-      error_code = CFG_ERR_BAD_VALUE;
-    end else if (below_minimum) begin
-      error_code = CFG_ERR_THRESHOLD_LOW;
-    end else if (commit_poisoned) begin
-      error_code = CFG_ERR_POISONED;
-    end else begin
-      // The one error left: a COMMIT of crossed limits.
-      error_code = CFG_ERR_LIMITS_CROSSED;
-    end
-  end
+  // The commit rule: a COMMIT of crossed limits is refused (the shadow is
+  // kept for a correction, no poison).
+  wire commit_crossed = (shadow_low_reg >= shadow_high_reg);
+  assign refuse_code = (word_is_commit && commit_crossed) ? CFG_ERR_LIMITS_CROSSED :
+      {VALUE_WIDTH{1'b0}};
 
   // ------------------------------------------------------------ command bundle
   // One command at a time. A resync is due while the reference domain's
@@ -197,15 +218,19 @@ module vox_fmon_cfg_ctrl #(
   // made.
   wire resync_due = stale_synced && !resync_inflight_reg;
   wire resync_send = resync_pending_reg && m_cmd_ready;
-  wire user_cmd_valid = word_valid_reg && word_sends && !resync_pending_reg && !resync_due &&
-      !commit_inflight_reg && m_cmd_ready;
-  wire user_send = user_cmd_valid && m_cmd_ready;
-  wire commit_complete = commit_inflight_reg && m_cmd_ready && !rec_valid_reg;
-
-  // The input word applies in this cycle: its record, if any, has the free
-  // record register, and its command, if any, is taken by the bundle.
-  wire word_apply = word_valid_reg &&
-      (!word_makes_record || (!rec_valid_reg && !commit_complete)) && (!word_sends || user_send);
+  wire channel_free = !resync_pending_reg && !resync_due && !commit_inflight_reg && m_cmd_ready;
+  // An accepted COMMIT, CLEAR or SELFTEST waits in the input register until
+  // the channel takes it; a rejected one applies at once with its record.
+  wire commit_send = word_ok && word_is_commit;
+  wire word_sends = word_ok && (word_is_commit || word_is_own_command);
+  assign word_hold = word_sends && !channel_free;
+  // The strobes are high exactly when the word applies, which for a command
+  // is a cycle the bundle takes it.
+  wire user_send = commit_en || command_en;
+  // The bundle's acknowledge of a COMMIT (it is idle again) completes the
+  // commit; the front end takes it when its record register is free.
+  assign commit_ack_valid = commit_inflight_reg && m_cmd_ready;
+  wire commit_complete = commit_ack_valid && commit_ack_ready;
 
   // The reference domain asks again while its settings are stale; one more
   // resync than needed is harmless, it applies the same set. A request is
@@ -215,13 +240,14 @@ module vox_fmon_cfg_ctrl #(
   // A resync and a CLEAR or SELFTEST carry the active set; a COMMIT the
   // shadow.
   wire send_shadow = !resync_pending_reg && commit_send;
+  wire clear_send = word_ok && word_is_clear;
   wire [1:0] send_code = (resync_pending_reg || commit_send) ? CMD_SETTINGS :
                          clear_send ? CMD_CLEAR : CMD_SELFTEST;
   wire [COUNT_WIDTH-1:0] send_low = send_shadow ? shadow_low_reg : active_low_reg;
   wire [COUNT_WIDTH-1:0] send_high = send_shadow ? shadow_high_reg : active_high_reg;
   wire [WINDOW_WIDTH-1:0] send_window = send_shadow ? shadow_window_reg : active_window_reg;
 
-  assign m_cmd_valid = resync_pending_reg || user_cmd_valid;
+  assign m_cmd_valid = resync_pending_reg || user_send;
   assign m_cmd_data  = {send_code, send_window, send_high, send_low};
 
   // ------------------------------------------------------------ read values
@@ -231,7 +257,7 @@ module vox_fmon_cfg_ctrl #(
     status_value = {VALUE_WIDTH{1'b0}};
     status_value[STATUS_FAULT_BIT] = fault_synced;
     status_value[STATUS_IN_RANGE_BIT] = in_range_synced;
-    status_value[STATUS_POISONED_BIT] = poison_reg;
+    status_value[STATUS_POISONED_BIT] = poisoned;
     status_value[STATUS_BUSY_BIT] = !m_cmd_ready || commit_inflight_reg || resync_pending_reg;
     status_value[STATUS_COMPLETE_BIT] = latest_complete;
     status_value[STATUS_STALE_BIT] = stale_synced;
@@ -241,100 +267,66 @@ module vox_fmon_cfg_ctrl #(
   wire [COUNT_WIDTH-1:0] read_high = word_is_shadow_read ? shadow_high_reg : active_high_reg;
   wire [WINDOW_WIDTH-1:0] read_window = word_is_shadow_read ? shadow_window_reg : active_window_reg;
 
-  reg [VALUE_WIDTH-1:0] read_value;
+  reg [VALUE_WIDTH-1:0] read_value_mux;
 
   always @* begin
-    read_value = {VALUE_WIDTH{1'b0}};
+    read_value_mux = {VALUE_WIDTH{1'b0}};
     if (field_is_low) begin
-      read_value = read_low;
+      read_value_mux = read_low;
     end else if (field_is_high) begin
-      read_value = read_high;
+      read_value_mux = read_high;
     end else if (field_is_window) begin
-      read_value[WINDOW_WIDTH-1:0] = read_window;
+      read_value_mux[WINDOW_WIDTH-1:0] = read_window;
     end else if (field_is_status) begin
-      read_value = status_value;
+      read_value_mux = status_value;
     end else if (field_is_latest) begin
-      read_value = latest_count;
+      read_value_mux = latest_count;
     end else begin
-      read_value = commit_count_reg;
+      read_value_mux = commit_count;
     end
   end
 
-  wire [VALUE_WIDTH-1:0] commit_count_next = commit_count_reg + 1'b1;
-
-  reg  [           31:0] record_next;
-
-  always @* begin
-    if (commit_complete) begin
-      record_next = {EVT_COMMIT, 1'b0, COMMIT_TAG, commit_count_next};
-    end else if (word_readback) begin
-      record_next = {EVT_READBACK, 1'b0, word_tag, read_value};
-    end else begin
-      record_next = {EVT_CFG_ERROR, 1'b0, word_tag, error_code};
-    end
-  end
+  assign read_value = read_value_mux;
 
   // ------------------------------------------------------------ next state
-  wire reload_shadow = word_apply && (commit_poisoned || word_discard);
-
-  assign s_cfg_ready = accept_en_reg && (!word_valid_reg || word_apply);
-
-  wire cfg_handshake = s_cfg_valid && s_cfg_ready;
+  wire write_low = write_en && field_is_low;
+  wire write_high = write_en && field_is_high;
+  wire write_window = write_en && field_is_window;
 
   always @(posedge clk_sys) begin
     if (rst_sys) begin
-      accept_en_reg       <= 1'b0;
-      word_valid_reg      <= 1'b0;
-      word_reg            <= 32'd0;
       shadow_low_reg      <= RESET_LOW;
       shadow_high_reg     <= RESET_HIGH;
       shadow_window_reg   <= RESET_WINDOW;
       active_low_reg      <= RESET_LOW;
       active_high_reg     <= RESET_HIGH;
       active_window_reg   <= RESET_WINDOW;
-      poison_reg          <= 1'b0;
-      commit_count_reg    <= {VALUE_WIDTH{1'b0}};
       commit_inflight_reg <= 1'b0;
       // Both domains return to the parameter set: the reference domain
       // keeps its settings through rst_sys until this resync reaches it.
       resync_pending_reg  <= 1'b1;
       resync_inflight_reg <= 1'b0;
-      rec_valid_reg       <= 1'b0;
-      rec_data_reg        <= 32'd0;
     end else begin
-      accept_en_reg <= 1'b1;
-      if (cfg_handshake) begin
-        word_valid_reg <= 1'b1;
-        word_reg       <= s_cfg_data;
-      end else if (word_apply) begin
-        word_valid_reg <= 1'b0;
-      end
-      if (word_apply) begin
-        if (word_rejected) begin
-          poison_reg <= 1'b1;
-        end else if (reload_shadow) begin
-          shadow_low_reg    <= active_low_reg;
-          shadow_high_reg   <= active_high_reg;
-          shadow_window_reg <= active_window_reg;
-          poison_reg        <= 1'b0;
-        end else if (write_low) begin
-          shadow_low_reg <= value_count;
-        end else if (write_high) begin
-          shadow_high_reg <= value_count;
-        end else if (write_window) begin
-          shadow_window_reg <= value_window;
-        end
+      if (reload_en) begin
+        shadow_low_reg    <= active_low_reg;
+        shadow_high_reg   <= active_high_reg;
+        shadow_window_reg <= active_window_reg;
+      end else if (write_low) begin
+        shadow_low_reg <= value_count;
+      end else if (write_high) begin
+        shadow_high_reg <= value_count;
+      end else if (write_window) begin
+        shadow_window_reg <= value_window;
       end
       // The committed set is the active set from the cycle it is sent; the
       // reference domain takes it at its next window boundary.
-      if (user_send && commit_send) begin
+      if (commit_en) begin
         active_low_reg      <= shadow_low_reg;
         active_high_reg     <= shadow_high_reg;
         active_window_reg   <= shadow_window_reg;
         commit_inflight_reg <= 1'b1;
       end else if (commit_complete) begin
         commit_inflight_reg <= 1'b0;
-        commit_count_reg    <= commit_count_next;
       end
       if (resync_send) begin
         resync_pending_reg  <= 1'b0;
@@ -347,17 +339,9 @@ module vox_fmon_cfg_ctrl #(
           resync_inflight_reg <= 1'b0;
         end
       end
-      if (commit_complete || (word_apply && word_makes_record)) begin
-        rec_valid_reg <= 1'b1;
-        rec_data_reg  <= record_next;
-      end else if (m_rec_ready) begin
-        rec_valid_reg <= 1'b0;
-      end
     end
   end
 
-  assign fault_sys   = fault_synced;
-  assign m_rec_valid = rec_valid_reg;
-  assign m_rec_data  = rec_data_reg;
+  assign fault_sys = fault_synced;
 
 endmodule

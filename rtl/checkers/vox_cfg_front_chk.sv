@@ -173,9 +173,11 @@ module vox_cfg_front_chk #(
   )))
   else $error("cfg_front: commit count %0d broke its rule", commit_count);
 
-  a_no_ack_without_parameter :
-  assert property (@(posedge clk_sys) disable iff (rst_sys) COMMIT_ACK == 0 |-> !commit_ack_ready)
-  else $error("cfg_front: commit_ack_ready high with COMMIT_ACK 0");
+  if (COMMIT_ACK == 0) begin : g_no_ack
+    a_no_ack_without_parameter :
+    assert property (@(posedge clk_sys) !commit_ack_ready)
+    else $error("cfg_front: commit_ack_ready high with COMMIT_ACK 0");
+  end
 
   // Records conserved: the record register is loaded only when free, by the
   // applying word or an acknowledge, and a load is always seen on m_rec.

@@ -21,7 +21,7 @@ module vox_fmon_cfg_ctrl_chk #(
     input logic        m_rec_valid,
     input logic        m_rec_ready,
     input logic [31:0] m_rec_data,
-    input logic        word_valid_reg,
+    input logic        word_valid,
     input logic        word_apply,
     input logic        word_makes_record,
     input logic        commit_send,
@@ -31,7 +31,6 @@ module vox_fmon_cfg_ctrl_chk #(
     input logic        commit_inflight_reg,
     input logic        resync_pending_reg,
     input logic        resync_due,
-    input logic        rec_valid_reg,
     input logic [19:0] shadow_low_reg,
     input logic [19:0] shadow_high_reg,
     input logic [15:0] shadow_window_reg,
@@ -150,7 +149,7 @@ module vox_fmon_cfg_ctrl_chk #(
 
   a_record_register_free :
   assert property (@(posedge clk_sys) disable iff (rst_sys)
-      word_apply && word_makes_record |-> !rec_valid_reg && !commit_complete)
+      word_apply && word_makes_record |-> !m_rec_valid && !commit_complete)
   else $error("cfg_ctrl: a config record would overwrite a waiting one");
 
   a_s_cfg_valid_held :
@@ -186,4 +185,10 @@ bind vox_fmon_cfg_ctrl vox_fmon_cfg_ctrl_chk #(
     .HIGH_LIMIT  (HIGH_LIMIT),
     .RESP_TIMEOUT(RESP_TIMEOUT),
     .SYS_PER_REF (SYS_PER_REF)
-) u_cfg_ctrl_chk (.*);
+) u_cfg_ctrl_chk (
+    .*,
+    // The waiting word and its record rule live in the common front end.
+    .word_valid(u_front.word_valid),
+    .word_apply(u_front.word_apply),
+    .word_makes_record(u_front.word_makes_record)
+);

@@ -25,18 +25,17 @@ module tb_fmon_evt_arb;
   wire m_evt_valid;
   wire [31:0] m_evt_data;
 
-  vox_fmon_evt_arb u_dut (
-      .clk_sys        (clk_sys),
-      .rst_sys        (rst_sys),
-      .s_fifo_valid   (src_valid[SRC_FIFO]),
-      .s_fifo_ready   (src_ready[SRC_FIFO]),
-      .s_fifo_data    (src_data[SRC_FIFO]),
-      .s_cfg_rec_valid(src_valid[SRC_CFG]),
-      .s_cfg_rec_ready(src_ready[SRC_CFG]),
-      .s_cfg_rec_data (src_data[SRC_CFG]),
-      .m_evt_valid    (m_evt_valid),
-      .m_evt_ready    (m_evt_ready),
-      .m_evt_data     (m_evt_data)
+  vox_evt_arb #(
+      .N_IN(2)
+  ) u_dut (
+      .clk_sys(clk_sys),
+      .rst_sys(rst_sys),
+      .s_valid(src_valid),
+      .s_ready(src_ready),
+      .s_data ({src_data[SRC_CFG], src_data[SRC_FIFO]}),
+      .m_valid(m_evt_valid),
+      .m_ready(m_evt_ready),
+      .m_data (m_evt_data)
   );
 
   always #(CLK_HALF) clk_sys = ~clk_sys;
