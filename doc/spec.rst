@@ -924,23 +924,41 @@ unit's bound checker, so every simulation checks it too.
        TRIPPED; TRIPPED left, and the override dropped, only on the
        synchronized Test-Logic-Reset level (or through rst_sys)
      - stall_guard
-     - abc pdr
-     - unbounded
+     - abc pdr (T 8 .. 12); smtbmc (yices) k-induction (T 64, 800000,
+       any in 64 .. 2^20 - 1)
+     - unbounded; k = 6
      - every ``formal-stall_guard-*`` proof task
    * - Trip bound: owned and no change of the sampled tck_activity for
        T + 4 cycles gives the override; also at T + 2, the budget above;
-       T constant in 8 .. 12
+       T constant: 8 .. 12; 64; 800000; any in 64 .. 2^20 - 1
      - stall_guard
-     - abc pdr
-     - unbounded
-     - ``formal-stall_guard-trip``
+     - abc pdr (8 .. 12); smtbmc (yices) k-induction
+     - unbounded; k = 6
+     - ``formal-stall_guard-trip``, ``-trip_t64``, ``-trip_t800k``,
+       ``-trip_legal``
    * - No trip: changes at most T - 4 cycles apart from power-up; at most
        T - 2 apart (the margin a late capture uses); locally, no stall trip
-       after T + 4 edges of restarts at most T - 2 apart
+       after T + 4 edges of restarts at most T - 2 apart; T as in the row
+       above
      - stall_guard
-     - abc pdr
-     - unbounded
+     - abc pdr (8 .. 12); smtbmc (yices) k-induction
+     - unbounded; k = 6
      - ``formal-stall_guard-no_trip``, ``-no_trip_margin``, ``-trip_local``
+       and the same with ``_t64``, ``_t800k``, ``_legal``
+   * - Invariants the k-induction proves with the bounds, so that its depth
+       does not grow with T: from 3 edges after power-up the synchronizer
+       and pulse flops hold the samples 1 to 3 edges back; the stall
+       counter is at least the edges since the last restart (change or
+       rst_sys, saturating) and equal to them after the first restart;
+       ``expired`` is set once that age reaches T + 1, and after the first
+       restart only then; pins owned at the inputs for 2 edges give the
+       owned level, for 3 a state other than IDLE; owned and no restart for T + 2
+       edges gives TRIPPED, and so does owned across the last rst_sys; INIT
+       only on the edge after rst_sys
+     - stall_guard
+     - smtbmc (yices) k-induction
+     - k = 6
+     - the ``_t64``, ``_t800k`` and ``_legal`` tasks
    * - The active set (safe_o, safe_oe, stall_threshold) changes only on the
        edge that applies a COMMIT (0x40, value 0) with cfg_lock low and the
        shadow clean in the cycle before that edge, and then equals the whole
@@ -971,13 +989,13 @@ unit's bound checker, so every simulation checks it too.
      - unbounded
      - ``formal-evt_arb-prove``
    * - Reachability of each assumption set: a trip exactly at T + 2, ARMED
-       at the widest allowed gap, a COMMIT that changes the whole set and a
+       at the widest allowed gap (T = 12 and T = 64), a COMMIT that changes the whole set and a
        locked one, a full FIFO and a tracked word from a reused entry, a
        take on the edge a stall ends
      - stall_guard, cfg_ctrl, FIFO, evt_arb
      - smtbmc cover
-     - 40, 12, 40, 8 steps
-     - the ``*_cover`` tasks
+     - 40 and 72, 12, 40, 8 steps
+     - the ``*_cover`` and ``*_cover_t64`` tasks
 
 Models and their limits:
 
@@ -991,9 +1009,12 @@ Models and their limits:
 * Assumptions, all from the integration requirements: rst_sys at power-up
   (cfg_ctrl), held at least 4 cycles (the no-trip tasks, the FIFO) and at
   least 4 clk_sys cycles at every assertion (the FIFO). The stall threshold
-  is a constant from 8 to 12 (the active threshold changes only in a COMMIT,
-  which the lock keeps out of an EXTEST session); the legal thresholds, 64
-  and above, are simulated only (``unit-stall_guard``, ``top-stall``).
+  is a constant (the active threshold changes only in a COMMIT, which the
+  lock keeps out of an EXTEST session): 8 to 12 for abc pdr, 64, 800000 and
+  a free constant in 64 .. 2^20 - 1 for k-induction. The covers run at 12
+  and 64 only: at 800000 a cover would need that many BMC steps. The
+  stall_guard harness counts edges in 21 bits (8 at 8 to 12), one more than
+  the stall counter, so that no bound reaches its saturation.
 * The trip and no-trip bounds are counted from a change of tck_activity as
   clk_sys samples it; the tck edge comes up to one cycle before that sample
   (see `Latency budget`_). For the no-trip bound, rst_sys counts as a

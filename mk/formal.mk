@@ -10,17 +10,31 @@ FORMAL_BUILD := $(BUILD)/formal
 # minute on this machine.
 FORMAL_TIMEOUT := 300
 
-FORMAL_UNITS := tap_ctrl ir pad_mux stall_guard cfg_ctrl evt_fifo evt_arb
+# Units per block; a companion block's unit carries its block's short name
+# (formal/fmon_<unit>.sby, formal/xchk_<unit>.sby). make formal proves the
+# blocks of FORMAL_BLOCKS (released blocks); formal-<block> one block, which
+# fails if it lists no unit.
+FORMAL_BLOCKS := vox_scan
+FORMAL_UNITS_vox_scan := tap_ctrl ir pad_mux stall_guard cfg_ctrl evt_fifo evt_arb
+FORMAL_UNITS_vox_fmon :=
+FORMAL_UNITS_vox_xchk :=
+FORMAL_UNITS := $(FORMAL_UNITS_vox_scan) $(FORMAL_UNITS_vox_fmon) $(FORMAL_UNITS_vox_xchk)
 FORMAL_TASKS_tap_ctrl := prove
 FORMAL_TASKS_ir := len5 len3 len8
 FORMAL_TASKS_pad_mux := n16 n1
-FORMAL_TASKS_stall_guard := trip trip_local no_trip no_trip_margin trip_cover no_trip_cover \
-	no_trip_margin_cover
+# stall_guard: unsuffixed threshold 8 to 12 (abc pdr), _t64, _t800k and
+# _legal (64 to 2^20 - 1) by k-induction, covers at 8 to 12 and at 64.
+FORMAL_TASKS_stall_guard := trip trip_local no_trip no_trip_margin \
+	trip_t64 trip_local_t64 no_trip_t64 no_trip_margin_t64 \
+	trip_t800k trip_local_t800k no_trip_t800k no_trip_margin_t800k \
+	trip_legal trip_local_legal no_trip_legal no_trip_margin_legal \
+	trip_cover no_trip_cover no_trip_margin_cover \
+	trip_cover_t64 no_trip_cover_t64 no_trip_margin_cover_t64
 FORMAL_TASKS_cfg_ctrl := n16 n20 n16_cover
 FORMAL_TASKS_evt_fifo := evt order order_cover
 FORMAL_TASKS_evt_arb := prove cover
 
-FORMAL_RUNS := $(foreach u,$(FORMAL_UNITS),$(addprefix $(u)_,$(FORMAL_TASKS_$(u))))
+formal_runs = $(foreach u,$(1),$(addprefix $(u)_,$(FORMAL_TASKS_$(u))))
 
 # The harnesses are SystemVerilog like the checkers and kept in Verible's
 # format by lint-format.
@@ -72,9 +86,13 @@ formal-tasks:
 	exit $$bad
 
 .PHONY: formal
-formal: formal-tasks $(addprefix formal-,$(FORMAL_UNITS))
-	@bad=0; for run in $(FORMAL_RUNS); do \
+formal: $(addprefix formal-,$(FORMAL_BLOCKS))
+$(foreach b,vox_scan vox_fmon vox_xchk,$(eval formal-$(b): formal-tasks $(addprefix formal-,$(FORMAL_UNITS_$(b)))))
+.PHONY: formal-vox_scan formal-vox_fmon formal-vox_xchk
+formal-vox_scan formal-vox_fmon formal-vox_xchk: formal-%:
+	@[ -n "$(strip $(FORMAL_UNITS_$*))" ] || { echo "FAIL formal-$*: no proofs listed"; exit 1; }
+	@bad=0; for run in $(call formal_runs,$(FORMAL_UNITS_$*)); do \
 		status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$$run/status 2>/dev/null); \
-		[ "$$status" = PASS ] || { echo "FAIL formal: $$run left status '$${status:-none}'"; bad=1; }; \
+		[ "$$status" = PASS ] || { echo "FAIL formal-$*: $$run left status '$${status:-none}'"; bad=1; }; \
 	done; exit $$bad
-	@echo "PASS formal ($(words $(FORMAL_RUNS)) tasks)"
+	@echo "PASS formal-$* ($(words $(call formal_runs,$(FORMAL_UNITS_$*))) tasks)"

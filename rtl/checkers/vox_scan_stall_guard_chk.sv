@@ -1,6 +1,8 @@
 // Bound checker for vox_scan_stall_guard: override and status against the FSM,
 // release only through Test-Logic-Reset, stall counter and trip decision, the
-// STATUS outputs, record stream rules and the rst_sys minimum hold.
+// trip and no-trip bounds with the counter, expired and FSM against the time
+// since the last activity, the STATUS outputs, record stream rules and the
+// rst_sys minimum hold.
 
 module vox_scan_stall_guard_chk (
     input logic        clk_sys,
@@ -21,6 +23,8 @@ module vox_scan_stall_guard_chk (
     input logic        owned,
     input logic        extest_sync,
     input logic        tlr_sync,
+    input logic        activity_sync,
+    input logic        activity_prev_reg,
     input logic        activity_pulse,
     input logic [19:0] stall_count_reg,
     input logic        expired_reg,
@@ -184,8 +188,10 @@ module vox_scan_stall_guard_chk (
   // Measured at the synchronizer inputs as clk_sys samples them. Activity is
   // a change of the sampled tck_activity; since_change counts edges since
   // the last one. since_restart also counts rst_sys, which restarts the
-  // stall counter as a change two edges earlier would. The bounds hold for a
-  // threshold that has not changed over the window.
+  // stall counter as a change two edges earlier would. Both start as if a
+  // change had just been seen, which the free power-up synchronizer contents
+  // allow. The bounds hold for a threshold that has not changed over the
+  // window.
   localparam int unsigned RUN_MAX = 32'h00FF_FFFF;
   localparam int unsigned TRIP_BOUND = 4;
   localparam int unsigned TRIP_BUDGET = 2;
@@ -195,7 +201,10 @@ module vox_scan_stall_guard_chk (
   logic activity_prev;
   logic [19:0] threshold_prev;
   int unsigned since_change = 0;
-  int unsigned since_restart = RUN_MAX;
+  int unsigned since_restart = 0;
+  // A restart after the power-up contents have left the pipeline: from then
+  // on the stall counter equals since_restart (from 3 on).
+  logic restarted = 1'b0;
   int unsigned owned_run = 0;
   int unsigned threshold_run = 0;
   int unsigned short_gap_run = 0;
@@ -211,6 +220,7 @@ module vox_scan_stall_guard_chk (
     if (activity_change) since_restart <= 1;
     else if (rst_sys && since_restart >= 2) since_restart <= 3;
     else if (since_restart < RUN_MAX) since_restart <= since_restart + 1;
+    if ((activity_change && edge_count >= 1) || (rst_sys && edge_count >= 2)) restarted <= 1'b1;
     if (!(instr_extest && !tap_tlr)) owned_run <= 0;
     else if (owned_run < RUN_MAX) owned_run <= owned_run + 1;
     if (stall_threshold != threshold_prev) threshold_run <= 0;
@@ -247,6 +257,105 @@ module vox_scan_stall_guard_chk (
         short_gap_run,
         threshold - NO_TRIP_MARGIN
     );
+
+  // The same from power-up: rst_sys on the first 4 edges, then restarts at
+  // most threshold - 2 cycles apart and one threshold on every edge so far.
+  logic short_gaps_since_power_up = 1'b1;
+
+  always @(posedge clk_sys) begin
+    if ((edge_count < RST_MIN_CYCLES && !rst_sys) ||
+        (edge_count >= 1 && (since_restart + NO_TRIP_MARGIN > threshold ||
+                             stall_threshold != threshold_prev)))
+      short_gaps_since_power_up <= 1'b0;
+  end
+
+  a_no_trip_with_short_gaps :
+  assert property (@(posedge clk_sys) history_ok && short_gaps_since_power_up &&
+                   since_restart + NO_TRIP_MARGIN <= threshold && !rst_sys_past &&
+                   state_past == GUARD_ARMED |-> state_reg != GUARD_TRIPPED)
+  else
+    $error(
+        "stall_guard: stall trip with every restart since power-up at most %0d apart",
+        threshold - NO_TRIP_MARGIN
+    );
+
+  // ------------------------------------------------------------ activity invariants
+  // What the bounds rest on, as the stall_guard proofs state it: the stall
+  // counter, expired and the FSM against the time since the last restart.
+  // From edge 3 on the synchronizer and pulse flops hold sampled inputs only.
+  localparam int unsigned FLUSH_EDGES = 3;
+  localparam int unsigned RELOAD_AGE = 3;
+
+  wire flushed = (edge_count >= FLUSH_EDGES);
+  wire [31:0] restart_age = (since_restart > 32'(STALL_COUNT_MAX)) ?
+      32'(STALL_COUNT_MAX) : since_restart;
+
+  a_activity_pipeline :
+  assert property (@(posedge clk_sys) flushed |-> activity_sync == $past(
+      tck_activity, 2
+  ) && activity_prev_reg == $past(
+      tck_activity, 3
+  ))
+  else $error("stall_guard: activity synchronizer does not hold the samples two and three back");
+
+  a_init_only_after_reset :
+  assert property (@(posedge clk_sys) history_ok && state_reg == GUARD_INIT |-> $past(rst_sys))
+  else $error("stall_guard: INIT without rst_sys on the edge before");
+
+  a_count_not_behind_activity :
+  assert property (@(posedge clk_sys) flushed && since_restart >= RELOAD_AGE |->
+                   32'(stall_count_reg) >= restart_age)
+  else
+    $error(
+        "stall_guard: stall count %0d below the %0d edges since the last restart",
+        stall_count_reg,
+        restart_age
+    );
+
+  a_count_tracks_activity :
+  assert property (@(posedge clk_sys) flushed && restarted && since_restart >= RELOAD_AGE |->
+                   32'(stall_count_reg) == restart_age)
+  else
+    $error(
+        "stall_guard: stall count %0d, %0d edges since the last restart",
+        stall_count_reg,
+        restart_age
+    );
+
+  a_expired_after_threshold :
+  assert property (@(posedge clk_sys) flushed && since_restart >= 32'(threshold_prev) + 1 |->
+                   expired_reg)
+  else $error("stall_guard: expired clear %0d edges after the last restart", since_restart);
+
+  a_expired_tracks_activity :
+  assert property (@(posedge clk_sys) flushed && restarted && since_restart >= RELOAD_AGE |->
+                   expired_reg == (since_restart >= 32'(threshold_prev) + 1))
+  else
+    $error(
+        "stall_guard: expired=%0b %0d edges after the last restart, threshold %0d",
+        expired_reg,
+        since_restart,
+        threshold_prev
+    );
+
+  a_owned_arms :
+  assert property (@(posedge clk_sys) flushed && owned_run >= 2 |->
+                   owned && (owned_run < 3 || state_reg != GUARD_IDLE))
+  else $error("stall_guard: owned for %0d edges, owned=%0b state %0d", owned_run, owned, state_reg);
+
+  a_tripped_after_stall :
+  assert property (@(posedge clk_sys) flushed && since_restart >= threshold + TRIP_BUDGET &&
+                   owned_run >= threshold + TRIP_BUDGET &&
+                   threshold_run >= threshold + TRIP_BUDGET |-> state_reg == GUARD_TRIPPED)
+  else $error("stall_guard: state %0d %0d edges after the last restart", state_reg, since_restart);
+
+  // Owned across the last rst_sys (since_restart restarted by it, not by a
+  // change): TRIPPED from the edge after INIT.
+  a_tripped_after_reset :
+  assert property (@(posedge clk_sys) flushed && since_restart < since_change &&
+                   since_restart >= 4 && owned_run >= since_restart |->
+                   state_reg == GUARD_TRIPPED)
+  else $error("stall_guard: state %0d %0d edges after an owned rst_sys", state_reg, since_restart);
 
   // ------------------------------------------------------------ trip decision
   a_trip_on_expiry :
