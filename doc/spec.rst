@@ -593,20 +593,31 @@ type  name        source     tag           value
   while trst_n is high), else TMS. An entry by trst_n with TCK stopped is
   recorded at the next tck rising edge: the TLR *record* waits for TCK; the
   guard's release does not.
-* While the FIFO's write side is in reset (see `Resets`_), records are not
-  written and no lost flag is set: rst_sys clears the whole event path. The
-  write side leaves reset on the second tck rising edge after the registered
-  rst_sys falls. The power-up TAP reset therefore makes no record: the TAP is
-  already in Test-Logic-Reset when the write side starts.
+* While the FIFO's write side is in reset (see `Resets`_), the FIFO reads as
+  full: a record is refused and the next record written carries lost = 1,
+  exactly as after a full FIFO. The write side leaves reset on the second
+  tck rising edge after the registered rst_sys falls (after an rst_sys with
+  TCK stopped, the first two tck rising edges once TCK resumes). rst_sys
+  clears the words the FIFO holds and the lost flag of words a full FIFO
+  refused before it; the flag of words refused during the reset is cleared
+  only by the next record written, or by a tck edge that finds trst_n
+  asserted since the previous edge while the write side is still in reset:
+  trst_n and rst_sys together reset the whole event path. That is the
+  power-up reset (both asserted, see `Integration requirements`_), so the
+  power-up TAP reset makes no record and sets no lost flag.
 * **Lost rule.** lost = 1 on a record means that one or more records of the
   same source were dropped since that source's previous record. The sources
-  are: TCK records (a full FIFO drops; evt_src marks its next written record),
-  guard records (a full slot drops; see above). Config records are never
-  dropped and carry lost = 0. Nothing is dropped without a later record of the
-  same source saying so, with one exception: rst_sys clears the whole event
-  path, so TCK events while the FIFO's write side is in reset (see above;
-  after an rst_sys with TCK stopped, the first two tck rising edges once TCK
-  resumes) are not recorded and no lost flag reports them.
+  are: TCK records (a full FIFO or its write side in reset refuses; evt_src
+  marks its next written record), guard records (a full slot drops; see
+  above). Config records are never dropped and carry lost = 0. Nothing is
+  dropped without a later record of the same source saying so. Records that
+  an rst_sys removes (words in the FIFO, waiting slots, the output register)
+  are not drops: rst_sys resets the event path and the software that asserts
+  it knows; a TCK event while rst_sys holds the write side in reset is a
+  drop. The one reset that clears the report of such drops is trst_n seen
+  at a tck edge during that same write-side reset (both resets together, as
+  at power-up: the flops that would hold the report have no other defined
+  starting value).
 * evt_arb: fixed priority guard > FIFO > config into a registered
   ``m_evt_valid``/``m_evt_data`` that holds while ``m_evt_ready`` is low; one
   record a cycle when the sink is always ready.
@@ -625,8 +636,9 @@ The FIFO itself is the common ``vox_async_fifo`` (WIDTH 22, ADDR_WIDTH 2),
 shared with the companion blocks. 4 entries of 22 bits in ``vox_regfile``; a 3-bit Gray write pointer
 (its binary form decoded from it, so that one increment changes one flop) and
 3-bit binary and Gray read pointers; each Gray bit crosses through its own ``vox_sync_bit``. Full (TCK
-side): write Gray = read Gray synchronized with the two top bits inverted.
-Empty (clk_sys side): read Gray = write Gray synchronized. Storage is read
+side): write Gray = read Gray synchronized with the two top bits inverted,
+or the write side in reset (``wr_full`` reads 1 then, so evt_src refuses the
+word and marks lost). Empty (clk_sys side): read Gray = write Gray synchronized. Storage is read
 combinationally on the clk_sys side only at an address whose write the
 synchronized pointer already covers, so the entry is stable when read.
 
@@ -674,8 +686,9 @@ Test-Logic-Reset       TCK, synchronous            IR latch (IDCODE, falling edg
 rst_sys high           clk_sys, synchronous        guard (INIT), counter, record slots,
                                                    cfg sets (parameters), evt_arb output,
                                                    FIFO read side
-rst_sys (registered)   TCK, async assert, release  FIFO write side and evt_src lost flag
-                       on tck via reset_sync
+rst_sys (registered)   TCK, async assert, release  FIFO write side (reads as full) and
+                       on tck via reset_sync       evt_src's full-FIFO lost flag; not its
+                                                   in-reset lost flag (see `Events (m_evt)`_)
 =====================  ==========================  =====================================
 
 trst_n never resets the event FIFO; rst_sys never resets the TAP, the IR or
@@ -868,8 +881,14 @@ chain and an array, tested directly) has a bound SystemVerilog checker in
 every simulation with ``--assert`` and never synthesized:
 
 * valid/ready rules on s_cfg, m_evt and the internal record streams;
-* Gray pointers change at most one bit a clock; no FIFO write when full, no
-  read when empty; a record from the FIFO is UPDATE_IR or TAP_RESET only;
+* Gray pointers change at most one bit a clock; the FIFO full while its
+  write side is in reset; no FIFO write when full, no read when empty; a
+  record from the FIFO is UPDATE_IR or TAP_RESET only; the lost bit of each
+  TCK word against a reference of both lost flags;
+* evt_arb: at most one ready, only to the lowest-numbered valid input,
+  records conserved through the output register; the config front end:
+  strobes one at a time and only when a word applies, the record register
+  never overwritten, poison and commit count by their rules;
 * the active config set changes only in a commit cycle, whole;
 * override only in TRIPPED (or following the owned level in INIT);
 * pad == core when not test-owned and no override;

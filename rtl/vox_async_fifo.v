@@ -1,6 +1,7 @@
 // Asynchronous FIFO of 2^ADDR_WIDTH entries of WIDTH bits, from a write clock
 // that cannot be held back (no ready) to a read clock. Gray pointers, each Gray
-// bit through its own vox_sync_bit; both sides reset from the read side.
+// bit through its own vox_sync_bit; both sides reset from the read side, and
+// wr_full reads 1 while the write side is in reset.
 
 module vox_async_fifo #(
     parameter integer WIDTH = 32,
@@ -63,6 +64,8 @@ module vox_async_fifo #(
   wire [PTR_WIDTH-1:0] wr_gray_synced;
 
   // A write while full is ignored; the producer is expected to check wr_full.
+  // A write side in reset counts as full, so that a producer refuses the
+  // write (and can report it) instead of losing it without a word.
   wire wr_accept = s_wr_valid & ~wr_full;
   wire rd_accept = m_rd_valid & m_rd_ready;
 
@@ -122,7 +125,10 @@ module vox_async_fifo #(
     end
   end
 
-  assign wr_full = (wr_gray_reg == (rd_gray_synced ^ GRAY_FULL_MASK));
+  // wr_rst asserts asynchronously: a producer flop that samples wr_full at
+  // that moment may resolve either way, a write refused (which the producer
+  // may mark lost) or a write taken and discarded with the reset's contents.
+  assign wr_full = wr_rst | (wr_gray_reg == (rd_gray_synced ^ GRAY_FULL_MASK));
 
   always @(*) begin
     rd_bin_next = rd_bin_reg;

@@ -78,8 +78,8 @@ module vox_scan_cfg_ctrl #(
       .s_cfg_valid     (s_cfg_valid),
       .s_cfg_ready     (s_cfg_ready),
       .s_cfg_data      (s_cfg_data),
-      // Every word applies one edge after its handshake and makes its record
-      // then, so neither the word's presence nor its verdict is needed here.
+      // Every word applies one edge after its handshake and the unit has no
+      // command: the word's presence, verdict, strobe and acknowledge go unused.
       /* verilator lint_off PINCONNECTEMPTY */
       .word_valid      (),
       .word_ok         (),

@@ -1,6 +1,7 @@
 // Event source: turns Update-IR exits and Test-Logic-Reset entries into
 // event FIFO words (kind, lost, value). TCK cannot be held back, so a word
-// that meets a full FIFO is dropped and the next written word carries lost.
+// that meets a full FIFO, or its write side in reset, is dropped and the next
+// written word carries lost.
 
 module vox_scan_evt_src #(
     parameter integer IR_LEN = 5
@@ -35,11 +36,18 @@ module vox_scan_evt_src #(
   // sees an entry by trst_n even in the cycle after the TAP left reset.
   reg tlr_prev_reg;
   reg tlr_after_reg;
-  // Sticky drop flag. Reset by the FIFO's write-side reset, which comes from
-  // rst_sys: rst_sys clears the whole event path, and nothing is reported lost
-  // across it.
+  // Sticky drop flag of words refused by a full FIFO. Reset by the FIFO's
+  // write-side reset, which comes from rst_sys: rst_sys clears the words the
+  // FIFO holds and this flag with them.
   reg lost_reg;
   reg lost_next;
+  // Sticky drop flag of words refused while the write side is in reset. No
+  // reset can clear it, as every word refused in reset must still set it;
+  // it is cleared by the next written word, and at an edge that sees trst_n
+  // asserted in that reset (trst_n and rst_sys together reset the whole
+  // event path, as at power-up, where this gives it its first value).
+  reg rst_lost_reg;
+  reg rst_lost_next;
 
   wire [EVT_VALUE_WIDTH-1:0] ir_value_ext;
   reg [EVT_VALUE_WIDTH-1:0] evt_value;
@@ -50,9 +58,16 @@ module vox_scan_evt_src #(
   wire evt_tlr_entry = tap_tlr & ~(tlr_prev_reg & tlr_after_reg);
   wire evt_any = evt_update_ir | evt_tlr_entry;
 
-  // While the write side is in reset nothing is written and nothing is lost.
+  // A word that meets the write side in reset is refused and reported as
+  // lost in the next written word, as on a full FIFO. The FIFO reads as full
+  // then too; wr_rst also gates the write here so that the rule does not
+  // depend on that.
   wire wr_accept = evt_any & ~wr_full & ~wr_rst;
   wire wr_drop = evt_any & wr_full & ~wr_rst;
+  wire wr_drop_in_reset = evt_any & wr_rst;
+  // trst_n asserted since the previous edge while the write side is in reset.
+  // The only event at such an edge is the Test-Logic-Reset entry trst_n made.
+  wire full_reset = trst_flag_reg & wr_rst;
 
   // The record value holds the whole IR.
   generate
@@ -85,6 +100,15 @@ module vox_scan_evt_src #(
     end
   end
 
+  always @(*) begin
+    rst_lost_next = rst_lost_reg;
+    if (wr_accept || full_reset) begin
+      rst_lost_next = 1'b0;
+    end else if (wr_drop_in_reset) begin
+      rst_lost_next = 1'b1;
+    end
+  end
+
   always @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       trst_flag_reg <= 1'b1;
@@ -96,6 +120,7 @@ module vox_scan_evt_src #(
   always @(posedge tck) begin
     tlr_prev_reg  <= tap_tlr;
     tlr_after_reg <= tap_tlr_next | trst_flag_reg;
+    rst_lost_reg  <= rst_lost_next;
   end
 
   always @(posedge tck or posedge wr_rst) begin
@@ -109,6 +134,6 @@ module vox_scan_evt_src #(
   assign m_wr_valid = wr_accept;
   // Only the TCK-side fields are written; the record's type and tag are
   // built on the clk_sys side (evt_fifo).
-  assign m_wr_data  = {evt_kind, lost_reg, evt_value};
+  assign m_wr_data  = {evt_kind, lost_reg | rst_lost_reg, evt_value};
 
 endmodule

@@ -1,6 +1,7 @@
 // Bound checker for vox_async_fifo: Gray pointers change at most one bit a
-// clock of their domain, no write when full, no read when empty, occupancy
-// never above the depth, and the read stream's valid/ready rules.
+// clock of their domain, full while the write side is in reset, no write when
+// full, no read when empty, occupancy never above the depth, and the read
+// stream's valid/ready rules.
 
 module vox_async_fifo_chk #(
     parameter int WIDTH = 32,
@@ -62,6 +63,11 @@ module vox_async_fifo_chk #(
   assert property (@(posedge rd_clk) disable iff (rd_rst || rd_rst_prev)
       rd_gray_reg == (rd_bin_reg ^ (rd_bin_reg >> 1)))
   else $error("async_fifo: read Gray %b does not encode binary %b", rd_gray_reg, rd_bin_reg);
+
+  // The write side in reset refuses every write: it reads as full.
+  a_full_in_reset :
+  assert property (@(posedge wr_clk) wr_rst |-> wr_full)
+  else $error("async_fifo: wr_full low while the write side is in reset");
 
   // The producer must not write into a full FIFO: the write would be lost.
   a_no_write_when_full :

@@ -35,8 +35,13 @@ module vox_scan_evt_src_chk #(
   // edge left the TAP, through trst_n and wr_rst alike.
   logic ref_tlr_prev;
   logic ref_tlr_after;
-  // A record was dropped since the last written one.
+  // A record was dropped since the last written one: by a full FIFO (cleared
+  // by the write-side reset), or while the write side was in reset (cleared
+  // only by a written word, or by trst_n asserted in that reset, which also
+  // gives it its first value).
   logic ref_lost;
+  logic ref_rst_lost;
+  logic ref_rst_lost_known = 1'b0;
 
   wire ref_update_ir = (tap_state == TAP_UPDATE_IR);
   wire ref_tlr_entry = tap_tlr && !(ref_tlr_prev && ref_tlr_after);
@@ -63,6 +68,15 @@ module vox_scan_evt_src_chk #(
     if (wr_rst) ref_lost <= 1'b0;
     else if (m_wr_valid) ref_lost <= 1'b0;
     else if (ref_event && wr_full) ref_lost <= 1'b1;
+  end
+
+  always @(posedge tck) begin
+    if (m_wr_valid || (ref_trst_pending && wr_rst)) begin
+      ref_rst_lost <= 1'b0;
+      ref_rst_lost_known <= 1'b1;
+    end else if (ref_event && wr_rst) begin
+      ref_rst_lost <= 1'b1;
+    end
   end
 
   a_no_write_full_or_reset :
@@ -111,9 +125,17 @@ module vox_scan_evt_src_chk #(
   else $error("evt_src: bad word %h (tap_state=%h ir_value=%h)", m_wr_data, tap_state, ir_value);
 
   a_lost_bit :
-  assert property (@(posedge tck) disable iff (wr_rst || !wr_rst_seen)
-      m_wr_valid |-> rec_lost == ref_lost)
-  else $error("evt_src: word %h has lost=%0b, expected %0b", m_wr_data, rec_lost, ref_lost);
+  assert property (@(posedge tck) disable iff (wr_rst || !wr_rst_seen || !ref_rst_lost_known)
+      m_wr_valid |-> rec_lost == (ref_lost || ref_rst_lost))
+  else
+    $error(
+        "evt_src: word %h has lost=%0b, expected %0b (full %0b, in reset %0b)",
+        m_wr_data,
+        rec_lost,
+        ref_lost || ref_rst_lost,
+        ref_lost,
+        ref_rst_lost
+    );
 
 endmodule
 
