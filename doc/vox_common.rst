@@ -217,174 +217,162 @@ Bundle handshake (vox_bundle_sync)
 ==================================
 
 Moves a ``WIDTH``-bit word from a source clock to a destination clock as
-one unit: a four-phase request/acknowledge pair, with the word held in the
-source's data register until the source knows its fate. Every control flop
-is reset by its own side's reset; each side announces its reset to the
-other with a *link request* that it holds until the other side echoes it.
-The two resets may come in any order, overlap and length (at power-up
-too); there is no reset-order rule.
+one unit, with the word held in the source's data register until the source
+knows its fate: *delivered* (taken by the destination) or *dropped*. Every
+control flop is reset by its own side's reset; the two resets may come in
+any order, overlap and length (at power-up too), with no reset-order rule.
 
 ::
 
     source (src_clk, src_rst)                         destination (dst_clk, dst_rst)
-   +-----------------------+  req ---------------> sync -> +-----------------------+
-   | source FSM            |  src_link_req ------> sync -> | destination FSM       |
-   |  LINK RELEASE SETTLE  |  src_echo ----------> sync -> |  LINK RELEASE SETTLE  |
-   |  DRAIN IDLE BUSY      |                               |  UP                   |
-   |                       |  <- sync <- capture <- ack    |  ack, held            |
-   |                       |  <- sync <---- dst_link_req   |                       |
-   |                       |  <- sync <---- dst_echo       |                       |
-   | data register ========|===============================|=> m_data              |
-   +-----------------------+                               +-----------------------+
+   +-----------------------+  code[1:0] ----------> sync -> +----------------------+
+   | code = state          |                                | armed, held, ack     |
+   |  SYNC IDLE WORD CANCEL|  <- sync <---------- echo[1:0] | echo <- code seen    |
+   |  echo match (2 edges) |  <- sync <- catch <------- ack |                      |
+   |                       |  <- sync <- catch <- dst_rst   |                      |
+   | data register ========|================================|=> m_data             |
+   +-----------------------+                                +----------------------+
 
-``sync`` is a ``vox_sync_bit`` of ``STAGES`` flops on the receiving clock;
-``capture`` is a ``vox_reset_sync`` on src_clk (asynchronous set on
-``ack``, release after ``STAGES`` src_clk edges). Every crossing starts at
-a flop.
+``sync`` is a ``vox_sync_bit`` of ``STAGES`` flops per bit on the receiving
+clock; ``catch`` is a ``vox_reset_sync`` on src_clk, which sets at once on
+its input, however short, even with src_clk stopped, and releases
+``STAGES`` src_clk edges after the input falls. ``dst_rst`` is registered
+on dst_clk before its catch. Every crossing starts at a flop.
 
 ================  ====  =====  ==========================================================
 port              dir   width  notes
 ================  ====  =====  ==========================================================
 src_clk, src_rst  in    1      src_rst synchronous, active high
 s_valid           in    1      a word to send
-s_ready           out   1      the source FSM is IDLE and sees no destination link request
+s_ready           out   1      IDLE, acknowledge seen low, no destination reset seen
 s_data            in    WIDTH
 s_delivered       out   1      pulse: the word in flight was taken by the destination
-s_dropped         out   1      pulse: the word in flight was dropped by a destination reset
+s_dropped         out   1      pulse: the word in flight will never be taken
 dst_clk, dst_rst  in    1      dst_rst synchronous, active high
-m_valid           out   1      0 while dst_rst is high; held until m_ready once high
+m_valid           out   1      0 while dst_rst is high; once high, held until m_ready
 m_ready           in    1
 m_data            out   WIDTH  the source's data register
 ================  ====  =====  ==========================================================
 
 Parameters: ``WIDTH`` >= 1, ``STAGES`` >= 2 (elaboration checks).
 
-Link handshake
---------------
-
-Both sides run the same link handshake after their own reset. A side's
-``link_req`` flop is 1 under its reset and stays 1 until the side sees the
-other side's echo high; its ``echo`` flop is 0 under its reset and otherwise
-takes the other side's synchronized ``link_req`` at every edge (the
-destination holds its echo low while it holds an offered word, see below).
-
-=======  ====  =======================================================================
-state    code  per edge
-=======  ====  =======================================================================
-LINK     0     reset state; ``link_req`` 1. Other side's echo seen high: ``link_req``
-               <- 0, -> RELEASE
-RELEASE  1     echo seen low -> SETTLE
-SETTLE   2     echo seen low again -> DRAIN (source) or UP (destination); high ->
-               RELEASE
-=======  ====  =======================================================================
-
-SETTLE asks for the echo low at two edges in a row, so a request, an echo
-and a link request that change at one edge of the other clock are all seen
-before the side leaves the handshake, whichever of them resolves late in
-its synchronizer.
-
 Source
 ------
 
-=======  ====  =======================================================================
-state    code  per edge
-=======  ====  =======================================================================
-DRAIN    3     ``req`` 0. Acknowledge seen low and no destination link request seen
-               -> IDLE
-IDLE     4     ``s_ready = not destination link request seen``. A *send*, ``s_valid
-               and s_ready and not src_rst``: data register <- ``s_data``, ``req`` <-
-               1, -> BUSY
-BUSY     5     acknowledge seen: ``s_delivered`` high in this cycle, ``req`` <- 0,
-               -> DRAIN. Else destination link request seen: ``s_dropped`` high in
-               this cycle, ``req`` <- 0, -> DRAIN
-=======  ====  =======================================================================
+The source's state is the 2-bit *code* the destination sees, ``{request,
+mark}``. Every step changes one bit, so the destination sees the old or the
+new code; only a reset out of WORD changes both bits, and neither mix of
+those two codes is WORD. The *echo* is the code as the destination sees it;
+it *matches* when it equals the source's code at two edges in a row (so a
+mix sampled while two echo bits change together is never a match).
 
-Codes 6 and 7 (an upset) return to LINK with ``link_req`` 1 and ``req``
-0, as after a reset. The data register is not reset and changes only at a
-send; ``req`` is 1 exactly in BUSY. The pulses are combinational from
-flops; one at an edge that samples src_rst is void (the source's user is
-reset at the same edge).
+=======  ====  =====================================================================
+state    code  per edge
+=======  ====  =====================================================================
+SYNC     01    reset state, and after a cancel. Echo matches and acknowledge seen
+               low -> IDLE
+IDLE     00    ``s_ready`` = acknowledge seen low and no destination reset seen. A
+               *send*, ``s_valid and s_ready and not src_rst``: data register <-
+               ``s_data``, -> WORD
+WORD     10    acknowledge seen: ``s_delivered``, -> IDLE. Else destination reset
+               seen: -> CANCEL
+CANCEL   11    acknowledge seen: ``s_delivered``, -> SYNC. Else echo matches:
+               ``s_dropped``, -> SYNC
+=======  ====  =====================================================================
+
+The pulses are combinational from flops and high in the cycle before the
+edge that leaves the state; one at an edge that samples src_rst is void
+(the source's user is reset at the same edge). The data register is not
+reset and changes only at a send.
 
 Destination
 -----------
 
-After LINK, RELEASE and SETTLE the destination is UP (code 3). In UP:
-
-* ``m_valid = not dst_rst and not ack and (held or (request seen and no
-  source link request seen))``; ``held`` <- ``m_valid and not m_ready``.
-  So ``m_valid``, once high at an edge, stays high with ``m_data`` stable
-  until ``m_ready``, whatever the source does meanwhile.
-* A *take*, ``m_valid and m_ready``: ``ack`` <- 1. ``ack`` <- 0 at the first
-  edge at which the request is seen low.
-* ``echo`` <- source link request seen and not ``held`` after this edge.
-
-dst_rst clears ``held``, ``ack`` and ``echo`` and sets ``link_req``. The
-destination state has 2 bits and no unused code.
+* ``m_valid = not dst_rst and armed and not ack and (held or code seen is
+  WORD)``; ``held`` <- ``m_valid and not m_ready``. So ``m_valid``, once high
+  at an edge, stays high with ``m_data`` stable until ``m_ready``, whatever the
+  source does meanwhile.
+* A *take*, ``m_valid and m_ready``: ``ack`` <- 1. ``ack`` <- 0 at an edge
+  at which the request bit is seen low and nothing is taken.
+* ``armed`` <- 1 at the first edge at which the request bit is seen low;
+  a word is offered only once armed.
+* ``echo`` <- the code seen, except while a word is held (the echo then
+  keeps its value).
+* dst_rst clears ``ack``, ``held``, ``armed`` and ``echo`` (00).
 
 What the source learns
 ----------------------
 
 Each send ends in exactly one of these:
 
-==================================  =========================  ===================================
-case                                the word                   the source
-==================================  =========================  ===================================
-no reset                            delivered once             ``s_delivered``
-destination reset in flight         delivered once if taken    ``s_delivered`` if taken before the
-                                    before the reset, else     reset, else ``s_dropped``
-                                    dropped
-source reset in flight              delivered once if the      neither: the source's own record of
-                                    destination offered it     the word is reset with it
-                                    (``m_valid``) before it
-                                    saw the source's link
-                                    request, else dropped
-==================================  =========================  ===================================
+==================================  ===========================  =================================
+case                                the word                     the source
+==================================  ===========================  =================================
+no reset                            delivered once               ``s_delivered``
+destination reset while in flight   delivered once if taken      ``s_delivered`` if taken, else
+                                    before the destination saw   ``s_dropped``
+                                    the cancel, else dropped
+source reset while in flight        delivered once if the        neither: the source's own record
+                                    destination offered it       of the word is reset with it
+                                    (``m_valid``), else dropped
+==================================  ===========================  =================================
 
 No word is delivered that was not sent, none twice, and none changes while
 in flight. Why, in short:
 
-* The acknowledge reaches the source through ``capture``: an acknowledge
-  that lasts one destination cycle (a take at one edge, dst_rst at the
-  next) is still seen, even with src_clk stopped, and it rises at least one
-  destination edge before the destination's ``link_req`` does. The source
-  sees it no later than the link request, and BUSY checks it first.
-* A side leaves its link handshake only after the other side has echoed
-  its link request and then dropped the echo. By then the other side has
-  seen the reset: the source has resolved its word and holds ``req`` 0
-  until it is IDLE again; the destination holds its offered word until
-  taken and offers no new one while it sees the source's link request. So
-  a request seen high by a destination in UP is always a word sent after
-  the last reset of either side, and an acknowledge seen by a source in
-  BUSY is always for its current word.
-* The source sends only from IDLE, which it reaches from DRAIN only with the
-  acknowledge back at 0; the data register changes only at a send, so it is
-  stable from a send until the word is delivered or dropped.
+* A destination reset is caught on src_clk however short it is, and turns
+  WORD into CANCEL. Once the echo shows CANCEL the destination has seen the
+  cancel, and it takes only a code of WORD: the word can no longer be taken.
+  A take before that raises ``ack`` at least one destination edge before the
+  echo can show CANCEL; the acknowledge is caught (a take followed at the
+  next edge by dst_rst leaves it one destination cycle long) and so is seen
+  no later, and CANCEL checks it first. So ``s_dropped`` comes only for a
+  word never taken and never taken after, ``s_delivered`` only for a taken
+  one.
+* After dst_rst the destination offers nothing until it has seen the
+  request bit low (``armed``). The source lowers it only after the word in
+  flight is delivered or dropped, so a word taken before the reset is never
+  taken again, and a word seen after it was sent after the reset's cancel.
+* After src_rst the source waits in SYNC for the echo of SYNC: the
+  destination has then seen every code older than SYNC, so no older WORD
+  can still reach it, and a word it held has been taken (the echo waits for
+  the take). The acknowledge back at 0 ends any take. Only then does the
+  source send, and change its data register, again.
+* The source sends only from IDLE with the acknowledge seen low, after the
+  previous word was resolved.
 
-Before a side's first reset its flops are unknown; the other side's link
-handshake does not complete against a side whose clock has not yet run
-(the echo it waits for must rise and then fall), and a side whose clock
-runs must be reset before the handshake is meaningful.
+Before a side's first reset its flops are unknown, which is harmless. A
+source not yet reset sends nothing, and its frozen code is never taken as a
+word: the destination offers a word only after it has seen the request bit
+low and then WORD, and a frozen code does not change. A destination not yet
+reset takes nothing while its clock is stopped, and its first reset is
+caught and cancels a word sent to it meanwhile. Each reset must be applied
+once at power-up (at least one edge of its clock); their order does not
+matter.
 
 Timing
 ------
 
-In edges of the clock named, ``STAGES`` = 2:
+In edges of the clock named (``STAGES`` = 2; each step one more edge when
+a synchronizer resolves late):
 
-====================================================  ==============================
-step                                                  edges
-====================================================  ==============================
-send to ``m_valid`` (destination UP, idle)            2 or 3 destination edges
-take to ``s_delivered``                               2 or 3 source edges
-``s_delivered`` to ``ack`` low                        3 or 4 destination edges
-``ack`` low to ``s_ready`` high                       4 to 6 source edges
-a reset of either side to both sides ready again      two round trips, about 8 edges
-                                                      of each clock
-====================================================  ==============================
+=====================================================  =======================
+step                                                   edges
+=====================================================  =======================
+send to ``m_valid`` (armed, nothing held)              2 destination edges
+take to ``s_delivered``                                2 source edges
+``s_delivered`` to ``ack`` low                         3 destination edges
+``ack`` low to ``s_ready``                             4 source edges
+src_rst released to ``s_ready`` (idle destination)     one round trip of the
+                                                       echo: 3 destination
+                                                       and 5 source edges
+destination reset to ``s_dropped`` (word not taken)    the catch (2 source
+                                                       edges), then one round
+                                                       trip of the echo
+=====================================================  =======================
 
-A destination reset that takes nothing lets the source report
-``s_dropped`` 2 or 3 source edges after the first destination edge that
-samples dst_rst. The source waits for ever while the destination's clock is
-stopped; nothing is lost meanwhile.
+The source waits for ever while the destination's clock is stopped, and a
+held word waits for ``m_ready``; nothing is lost meanwhile.
 
 Asynchronous FIFO (vox_async_fifo)
 ==================================

@@ -200,7 +200,8 @@ window:
   W + RESP_TIMEOUT < 2 W clk_ref cycles apart, while two count words of one
   clk_sys need at least 6 of its edges between their sends (the bundle's
   acknowledge has to cross to clk_sys, the request return to 0 and the
-  acknowledge's fall cross again before the next send), so at least 6 T_s.
+  acknowledge's fall cross again before the next send: 2, then at least 4
+  clk_sys edges), so at least 6 T_s.
   A clk_sys with T_s > W T_r / 3, which includes every clk_sys that can
   move the index by 4 or more steps unseen, can never have a count judged.
 
@@ -561,8 +562,9 @@ Both crossings from clk_sys to clk_ref are the common ``vox_bundle_sync``
 destination clk_ref with rst_ref, ``STAGES`` 2: the count bundle (23
 bits, source the counter, destination the verdict unit, ``m_ready``
 always 1) and the command bundle (74 bits, source cfg_ctrl, destination the
-verdict unit). Each side's reset is announced to the other by the bundle's
-link handshake; no order of the two resets is required.
+verdict unit). Each bundle tells its source whether a word was delivered or
+dropped whatever the two resets do; no order of the two resets is
+required.
 
 Command bundle word: ``[19:0]`` LOW, ``[39:20]`` HIGH, ``[55:40]`` WINDOW,
 ``[57:56]`` command (0 settings, 1 CLEAR, 2 SELFTEST; 3 never sent),
@@ -593,10 +595,11 @@ signal                  from -> to        how
 ======================  ================  =====================================================
 window index (2, Gray)  clk_ref->clk_sys  vox_sync_bit per bit, one bit changes per boundary;
                                           change detect in the counter
-count word (23)         clk_sys->clk_ref  vox_bundle_sync: request, link requests and echoes
-                                          through vox_sync_bit, acknowledge through
-                                          vox_reset_sync then vox_sync_bit; data held from
-                                          the send until delivered or dropped
+count word (23)         clk_sys->clk_ref  vox_bundle_sync: 2-bit request code and its echo
+                                          through vox_sync_bit per bit, acknowledge and
+                                          rst_ref caught by vox_reset_sync then
+                                          vox_sync_bit; data held from the send until
+                                          delivered or dropped
 command word (74)       clk_sys->clk_ref  vox_bundle_sync, as above
 fault                   clk_ref->clk_sys  vox_sync_bit level (fault_sys, STATUS)
 in-range flag           clk_ref->clk_sys  vox_sync_bit level (STATUS)
@@ -626,7 +629,9 @@ rst_ref                clk_sys runs on            verdict: INIT, ``fault`` 1, in
                                                   counter W - 1, index 00, answered and chain
                                                   flags 0, period count 0, self-test count 0.
                                                   Both bundle destinations: a word not yet
-                                                  taken is dropped, then the link handshake.
+                                                  taken is dropped (cancelled by the source),
+                                                  and nothing is offered until the request is
+                                                  seen low.
                                                   The record FIFO is not touched (its records
                                                   wait). RESTART record on release.
 rst_sys                clk_ref runs on            counter (cycle count 1, snapshot empty,
@@ -637,7 +642,8 @@ rst_sys                clk_ref runs on            counter (cycle count 1, snapsh
                                                   through reset_sync its write side. Both
                                                   bundle sources: a word in flight is
                                                   delivered if the verdict unit had it offered,
-                                                  else dropped, then the link handshake.
+                                                  else dropped; the source sends again once the
+                                                  destination has echoed its reset state.
                                                   ``fault`` is untouched.
 =====================  =========================  ============================================
 
@@ -676,9 +682,9 @@ Consequences, each intended:
   side's reset synchronizer holds its power-up value, so the write side may
   run or be in reset until clk_sys starts; ``fault`` works either way, and
   records refused meanwhile set lost.
-* After either reset each bundle runs its link handshake (about 8 edges of
-  each clock) before its next word; a count word waits in the snapshot slot
-  meanwhile.
+* After either reset each bundle needs about one round trip of its echo
+  (a few edges of each clock) before its next word; a count word waits in
+  the snapshot slot meanwhile.
 
 Synchronizer flops are not reset; every control flop is, by its own
 domain's reset. No order of the two resets is required, at power-up or
@@ -707,8 +713,8 @@ Q + 2                   JUDGE: ``fault`` and the LOW/HIGH record written
 ======================  =============================================================
 
 The count bundle is IDLE at S + 1 in operation: its previous word ended
-about 8 edges of each clock after it was sent, far inside a window (and
-after a reset the link handshake takes about 8 edges of each clock, see
+about 6 edges of each clock after it was sent, far inside a window (and
+after a reset the bundle is ready again after about one round trip, see
 `Resets`_). S + 2 <= B + 5 T_s, so the word is taken at edge B + a with
 ``a <= floor(5 T_s / T_r) + 4``, and a verdict's ``fault`` edge comes at most
 ``H = floor(5 T_s / T_r) + 5`` clk_ref edges after B, the *handshake time*
@@ -770,7 +776,8 @@ Unit interfaces
 One module per file in ``rtl/``, prefix ``vox_fmon_``; shared constants in
 ``rtl/vox_fmon_defs.vh``, which includes the common formats
 (``rtl/vox_defs.vh``). Common wrappers: ``vox_sync_bit``, ``vox_reset_sync``,
-``vox_regfile``, ``vox_async_fifo``, ``vox_bundle_sync``.
+``vox_regfile``, ``vox_async_fifo``, ``vox_bundle_sync``; common units
+``vox_cfg_front`` and ``vox_evt_arb`` (``doc/vox_common.rst``).
 
 ===============  ========  ==========================================================================
 unit             domain    ports (beyond clocks and resets)
@@ -788,8 +795,10 @@ cfg_ctrl         clk_sys   params WINDOW, LOW_LIMIT, HIGH_LIMIT, RESP_TIMEOUT, S
                            SELFTEST_PERIOD; s_cfg valid/ready/data; m_cmd valid/ready/data[74];
                            in fault, in_range, settings_stale, selftest_count[8] (clk_ref
                            levels and Gray count, synchronized inside), latest_count,
-                           latest_complete; out fault_sys; m_rec valid/ready/data
-evt_arb          clk_sys   s_fifo, s_cfg_rec valid/ready/data; m_evt valid/ready/data
+                           latest_complete; out fault_sys; m_rec valid/ready/data; around one
+                           ``vox_cfg_front`` (COMMIT_ACK 1)
+evt_arb          clk_sys   ``vox_evt_arb``, N_IN 2: s_valid/s_ready/s_data input 0 record FIFO,
+                           1 config; m_evt valid/ready/data
 vox_bundle_sync  both      WIDTH; src_clk, src_rst, s valid/ready/data, s_delivered,
                            s_dropped (not used); dst_clk, dst_rst, m valid/ready/data
 vox_async_fifo   both      WIDTH 32, ADDR_WIDTH 2; rd_rst = rst_sys; wr_rst to nothing else
@@ -810,15 +819,16 @@ common ``vox_async_fifo_chk.sv``), compiled into every simulation with
 
 * valid/ready rules on s_cfg, m_evt and every internal stream (count word,
   command word, config records, FIFO read side);
-* bundle (doc/vox_common.rst): legal states, ``s_ready`` only in IDLE,
-  the held word and the request changed only by a send, no send at an edge
-  that samples the source reset, the link request held until the echo and
-  each side out of its link handshake only after the echo rose and fell,
-  ``m_valid`` only in UP, low in destination reset and held until
-  ``m_ready``, every take a word sent and not yet taken (none twice, none
-  not sent, the word as sent), one outcome per send, ``s_delivered`` only
-  for a taken word and ``s_dropped`` only for one never taken and never
-  taken after;
+* bundle (doc/vox_common.rst): the source's code stepping one bit at a
+  time and SYNC after src_rst, ``s_ready`` only in IDLE with the
+  acknowledge low, the held word changed only by a send, no send at an edge
+  that samples the source reset, ``m_valid`` only once armed and with the
+  acknowledge low, low in destination reset, held until ``m_ready`` and only
+  while the source is not IDLE, the acknowledge rising only on a take,
+  every take a word sent and not yet taken or dropped (none twice, none not
+  sent, the word as sent), one outcome per send, ``s_delivered`` only for a
+  taken word and ``s_dropped`` only for one never taken and never taken
+  after;
 * verdict: legal FSM state, boundaries only in RUN, INIT for one cycle,
   ``fault`` set by rst_ref, raised only by a verdict (or an illegal state)
   and lowered only by an accepted CLEAR, in-range flag low after rst_ref, a
@@ -833,9 +843,12 @@ common ``vox_async_fifo_chk.sv``), compiled into every simulation with
 * counter: restart at 1 on a pulse, increment or saturate otherwise, the slot
   word equal to the pulse cycle's count, complete only after a single index
   step, slot held until taken;
-* cfg_ctrl: the active set always legal and changed only whole by a COMMIT,
-  offered settings always legal, one command at a time, resync before user
-  commands, the record register never overwritten, reset values;
+* cfg_ctrl: the active set always legal and changed only whole by a COMMIT
+  (SELFTEST_PERIOD included), offered settings always legal, the command
+  word's SELFTEST_PERIOD that of the set it carries, one command at a time,
+  resync before user commands, the record register never overwritten, the
+  STATUS self-test count the binary of the synchronized Gray count, reset
+  values;
 * record FIFO: the common ``vox_async_fifo`` checker (Gray pointers, no write
   when full, no read when empty);
 * top: rst_ref and rst_sys held at least 4 cycles, ``fault_sys`` equal to

@@ -1,7 +1,9 @@
 // Bundle handshake: moves a WIDTH-bit word from a source clock to a
-// destination clock as one unit, by a two-phase request/acknowledge pair of
-// toggles. The word stays in the source's data register, unchanged, until the
-// destination has acknowledged it.
+// destination clock as one unit. The source's 2-bit state is the request
+// code the destination sees; the destination echoes the code back and
+// acknowledges a take, so the source learns whether each word was delivered
+// or dropped, for any order, overlap and length of the two resets. See
+// doc/vox_common.rst.
 
 module vox_bundle_sync #(
     parameter integer WIDTH  = 32,
@@ -12,6 +14,8 @@ module vox_bundle_sync #(
     input  wire             s_valid,
     output wire             s_ready,
     input  wire [WIDTH-1:0] s_data,
+    output wire             s_delivered,
+    output wire             s_dropped,
     input  wire             dst_clk,
     input  wire             dst_rst,
     output wire             m_valid,
@@ -28,81 +32,204 @@ module vox_bundle_sync #(
     end
   endgenerate
 
-  // Power-up order: the request and acknowledge flops and their
-  // synchronizers form a loop of unreset flops that may power up with
-  // several transitions in flight; only the destination reset drains it.
-  // Assert both resets at power-up, hold dst_rst for at least STAGES + 1
-  // dst_clk edges, and end src_rst only after STAGES more src_clk edges
-  // have sampled it high; later resets of either side keep the loop
-  // consistent.
+  // Source states, which are also the request code {request, mark}: every
+  // step changes one bit, so the destination sees the old or the new code.
+  // Only a reset out of WORD changes both, and neither mix is WORD.
+  localparam [1:0] CODE_IDLE = 2'b00;
+  localparam [1:0] CODE_SYNC = 2'b01;
+  localparam [1:0] CODE_WORD = 2'b10;
+  localparam [1:0] CODE_CANCEL = 2'b11;
 
-  // ------------------------------------------------------------ source
-  // The request toggle and the data register are not reset by src_rst: a
-  // word in flight is never withdrawn or changed, so the destination can
-  // never take a word that is moving. They are brought to rest through the
-  // destination instead, whose reset acknowledges whatever is pending.
-  reg              req_reg;
-  reg  [WIDTH-1:0] data_reg;
-  reg              accept_en_reg;
-  wire             ack_synced;
-  wire             pending = req_reg ^ ack_synced;
+  // ------------------------------------------------------------ crossings
+  // Every crossing starts at a flop of its side.
+  reg  [1:0] code_reg;
+  reg  [1:0] echo_reg;
+  reg        dst_ack_reg;
+  reg        dst_rst_reg;
 
-  assign s_ready = accept_en_reg & ~pending;
+  wire [1:0] code_seen;
+  wire [1:0] echo_seen;
+  wire       ack_caught;
+  wire       ack_seen;
+  wire       dst_rst_caught;
+  wire       dst_rst_seen;
 
-  // Gated by the reset itself: accept_en_reg holds its power-up value until
-  // the first edge that samples src_rst, and a word sent then would carry
-  // the source's power-up state.
-  wire send = s_valid & s_ready & ~src_rst;
-
-  always @(posedge src_clk) begin
-    if (send) begin
-      req_reg  <= ~req_reg;
-      data_reg <= s_data;
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < 2; bit_index = bit_index + 1) begin : g_code_sync
+      vox_sync_bit #(
+          .STAGES(STAGES)
+      ) u_code_sync (
+          .clk(dst_clk),
+          .d  (code_reg[bit_index]),
+          .q  (code_seen[bit_index])
+      );
+      vox_sync_bit #(
+          .STAGES(STAGES)
+      ) u_echo_sync (
+          .clk(src_clk),
+          .d  (echo_reg[bit_index]),
+          .q  (echo_seen[bit_index])
+      );
     end
-  end
+  endgenerate
 
-  // Held low under src_rst without a combinational path from the reset net
-  // to s_ready.
-  always @(posedge src_clk) begin
-    if (src_rst) begin
-      accept_en_reg <= 1'b0;
-    end else begin
-      accept_en_reg <= 1'b1;
-    end
-  end
-
-  // ------------------------------------------------------------ destination
-  reg  ack_reg;
-  wire req_synced;
-
-  vox_sync_bit #(
+  // The acknowledge and the destination's reset are caught asynchronously:
+  // a take followed at the next destination edge by dst_rst leaves an
+  // acknowledge one destination cycle long, and a reset may be as short,
+  // which a slower or stopped src_clk would otherwise miss. Each catch holds
+  // until STAGES source edges after its input falls and is then synchronized
+  // like any level.
+  vox_reset_sync #(
       .STAGES(STAGES)
-  ) u_req_sync (
-      .clk(dst_clk),
-      .d  (req_reg),
-      .q  (req_synced)
+  ) u_ack_catch (
+      .clk    (src_clk),
+      .rst_in (dst_ack_reg),
+      .rst_out(ack_caught)
   );
 
   vox_sync_bit #(
       .STAGES(STAGES)
   ) u_ack_sync (
       .clk(src_clk),
-      .d  (ack_reg),
-      .q  (ack_synced)
+      .d  (ack_caught),
+      .q  (ack_seen)
   );
 
-  // Under dst_rst the acknowledge follows the request on every edge: a word
-  // pending at the reset, or sent during it, is acknowledged and discarded,
-  // and the source is never left waiting.
-  always @(posedge dst_clk) begin
-    if (dst_rst || (m_valid && m_ready)) begin
-      ack_reg <= req_synced;
+  vox_reset_sync #(
+      .STAGES(STAGES)
+  ) u_dst_rst_catch (
+      .clk    (src_clk),
+      .rst_in (dst_rst_reg),
+      .rst_out(dst_rst_caught)
+  );
+
+  vox_sync_bit #(
+      .STAGES(STAGES)
+  ) u_dst_rst_sync (
+      .clk(src_clk),
+      .d  (dst_rst_caught),
+      .q  (dst_rst_seen)
+  );
+
+  // ------------------------------------------------------------ source
+  reg  [      1:0] code_next;
+  reg  [WIDTH-1:0] data_reg;
+  reg              echo_match_reg;
+
+  wire             src_idle = (code_reg == CODE_IDLE);
+  wire             src_word = (code_reg == CODE_WORD);
+  wire             src_cancel = (code_reg == CODE_CANCEL);
+
+  assign s_ready = src_idle & ~ack_seen & ~dst_rst_seen;
+
+  // Gated by the reset itself: the state holds its power-up value until the
+  // first edge that samples src_rst, and a word must not start there.
+  wire send = s_valid & s_ready & ~src_rst;
+
+  // The echo shows the code the destination sees. A match counts at two
+  // edges in a row, so a mix sampled while two echo bits change together
+  // (the destination's reset) is never taken for one.
+  wire echo_match = (echo_seen == code_reg);
+  wire echo_confirmed = echo_match & echo_match_reg;
+
+  // The acknowledge rises at least one destination edge before the echo of
+  // the cancel does, and is seen no later: it is checked first.
+  assign s_delivered = (src_word | src_cancel) & ack_seen;
+  assign s_dropped   = src_cancel & ~ack_seen & echo_confirmed;
+
+  always @* begin
+    code_next = code_reg;
+    case (code_reg)
+      // After a reset and after a cancel: the destination has seen a code
+      // newer than any word once it echoes SYNC.
+      CODE_SYNC: begin
+        if (echo_confirmed && !ack_seen) begin
+          code_next = CODE_IDLE;
+        end
+      end
+      CODE_IDLE: begin
+        if (send) begin
+          code_next = CODE_WORD;
+        end
+      end
+      CODE_WORD: begin
+        if (ack_seen) begin
+          code_next = CODE_IDLE;
+        end else if (dst_rst_seen) begin
+          code_next = CODE_CANCEL;
+        end
+      end
+      default: begin
+        if (s_delivered || s_dropped) begin
+          code_next = CODE_SYNC;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge src_clk) begin
+    if (src_rst) begin
+      code_reg       <= CODE_SYNC;
+      echo_match_reg <= 1'b0;
+    end else begin
+      code_reg       <= code_next;
+      echo_match_reg <= echo_match & (code_next == code_reg);
     end
   end
 
-  // The data register has been stable since before the request toggled, and
-  // the request needs STAGES destination edges to arrive.
-  assign m_valid = ~dst_rst & (req_synced ^ ack_reg);
+  // Data, not control: it changes only at a send, so it is stable from a
+  // send until the word is delivered or dropped, and m_valid never shows it
+  // before a send.
+  always @(posedge src_clk) begin
+    if (send) begin
+      data_reg <= s_data;
+    end
+  end
+
+  // ------------------------------------------------------------ destination
+  reg  held_reg;
+  reg  armed_reg;
+
+  wire code_word = (code_seen == CODE_WORD);
+  wire request_low = ~code_seen[1];
+
+  // A word once offered stays offered until taken, whatever the source does.
+  // After dst_rst a word is offered only once the request has been seen low,
+  // so a word taken before the reset is never taken again.
+  assign m_valid = ~dst_rst & armed_reg & ~dst_ack_reg & (held_reg | code_word);
   assign m_data  = data_reg;
+
+  wire take = m_valid & m_ready;
+  wire held_next = m_valid & ~m_ready;
+
+  always @(posedge dst_clk) begin
+    dst_rst_reg <= dst_rst;
+  end
+
+  always @(posedge dst_clk) begin
+    if (dst_rst) begin
+      dst_ack_reg <= 1'b0;
+      held_reg    <= 1'b0;
+      armed_reg   <= 1'b0;
+      echo_reg    <= CODE_IDLE;
+    end else begin
+      held_reg <= held_next;
+      if (request_low) begin
+        armed_reg <= 1'b1;
+      end
+      if (take) begin
+        dst_ack_reg <= 1'b1;
+      end else if (request_low) begin
+        dst_ack_reg <= 1'b0;
+      end
+      // The echo waits while a word is held, so the source cannot finish a
+      // cancel or its reset, and change the data register, before the held
+      // word is taken.
+      if (!held_next) begin
+        echo_reg <= code_seen;
+      end
+    end
+  end
 
 endmodule

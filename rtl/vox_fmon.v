@@ -7,7 +7,8 @@ module vox_fmon #(
     parameter integer LOW_LIMIT = 3800,
     parameter integer HIGH_LIMIT = 4200,
     parameter integer RESP_TIMEOUT = 16,
-    parameter integer SYS_PER_REF = 16
+    parameter integer SYS_PER_REF = 16,
+    parameter integer SELFTEST_PERIOD = 0
 ) (
     // Reference clock and its synchronous reset
     input wire clk_ref,
@@ -59,6 +60,9 @@ module vox_fmon #(
     begin : g_bad_limits
       vox_fmon_param_error_limits_must_be_1_le_low_lt_high_le_1048574 u_param_error ();
     end
+    if (SELFTEST_PERIOD < 0 || SELFTEST_PERIOD > (1 << PERIOD_WIDTH) - 1) begin : g_bad_period
+      vox_fmon_param_error_selftest_period_must_be_0_to_65535 u_param_error ();
+    end
     if (EXPECTED_COUNT <= LOW_LIMIT || EXPECTED_COUNT >= HIGH_LIMIT) begin : g_bad_expected
       vox_fmon_param_error_expected_count_must_lie_between_the_limits u_param_error ();
     end
@@ -68,6 +72,7 @@ module vox_fmon #(
   wire [WINDOW_INDEX_WIDTH-1:0] window_index;
   wire in_range;
   wire settings_stale;
+  wire [SELFTEST_COUNT_WIDTH-1:0] selftest_count;
   wire count_ref_valid;
   wire count_ref_ready;
   wire [COUNT_WORD_WIDTH-1:0] count_ref_data;
@@ -95,11 +100,12 @@ module vox_fmon #(
   wire [RECORD_WIDTH-1:0] cfg_rec_data;
 
   vox_fmon_verdict #(
-      .WINDOW      (WINDOW),
-      .LOW_LIMIT   (LOW_LIMIT),
-      .HIGH_LIMIT  (HIGH_LIMIT),
-      .RESP_TIMEOUT(RESP_TIMEOUT),
-      .SYS_PER_REF (SYS_PER_REF)
+      .WINDOW         (WINDOW),
+      .LOW_LIMIT      (LOW_LIMIT),
+      .HIGH_LIMIT     (HIGH_LIMIT),
+      .RESP_TIMEOUT   (RESP_TIMEOUT),
+      .SYS_PER_REF    (SYS_PER_REF),
+      .SELFTEST_PERIOD(SELFTEST_PERIOD)
   ) u_verdict (
       .clk_ref       (clk_ref),
       .rst_ref       (rst_ref),
@@ -114,6 +120,7 @@ module vox_fmon #(
       .fault         (fault),
       .in_range      (in_range),
       .settings_stale(settings_stale),
+      .selftest_count(selftest_count),
       .m_wr_valid    (fifo_wr_valid),
       .m_wr_data     (fifo_wr_data)
   );
@@ -132,24 +139,31 @@ module vox_fmon #(
   vox_bundle_sync #(
       .WIDTH(COUNT_WORD_WIDTH)
   ) u_count_bundle (
-      .src_clk(clk_sys),
-      .src_rst(rst_sys),
-      .s_valid(count_sys_valid),
-      .s_ready(count_sys_ready),
-      .s_data (count_sys_data),
-      .dst_clk(clk_ref),
-      .dst_rst(rst_ref),
-      .m_valid(count_ref_valid),
-      .m_ready(count_ref_ready),
-      .m_data (count_ref_data)
+      .src_clk    (clk_sys),
+      .src_rst    (rst_sys),
+      .s_valid    (count_sys_valid),
+      .s_ready    (count_sys_ready),
+      .s_data     (count_sys_data),
+      // A word's fate is not needed by its source here (see the
+      // specification, Bundle handshake).
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_delivered(),
+      .s_dropped  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .dst_clk    (clk_ref),
+      .dst_rst    (rst_ref),
+      .m_valid    (count_ref_valid),
+      .m_ready    (count_ref_ready),
+      .m_data     (count_ref_data)
   );
 
   vox_fmon_cfg_ctrl #(
-      .WINDOW      (WINDOW),
-      .LOW_LIMIT   (LOW_LIMIT),
-      .HIGH_LIMIT  (HIGH_LIMIT),
-      .RESP_TIMEOUT(RESP_TIMEOUT),
-      .SYS_PER_REF (SYS_PER_REF)
+      .WINDOW         (WINDOW),
+      .LOW_LIMIT      (LOW_LIMIT),
+      .HIGH_LIMIT     (HIGH_LIMIT),
+      .RESP_TIMEOUT   (RESP_TIMEOUT),
+      .SYS_PER_REF    (SYS_PER_REF),
+      .SELFTEST_PERIOD(SELFTEST_PERIOD)
   ) u_cfg_ctrl (
       .clk_sys        (clk_sys),
       .rst_sys        (rst_sys),
@@ -162,6 +176,7 @@ module vox_fmon #(
       .fault          (fault),
       .in_range       (in_range),
       .settings_stale (settings_stale),
+      .selftest_count (selftest_count),
       .latest_count   (latest_count),
       .latest_complete(latest_complete),
       .fault_sys      (fault_sys),
@@ -173,22 +188,28 @@ module vox_fmon #(
   vox_bundle_sync #(
       .WIDTH(CMD_WORD_WIDTH)
   ) u_cmd_bundle (
-      .src_clk(clk_sys),
-      .src_rst(rst_sys),
-      .s_valid(cmd_sys_valid),
-      .s_ready(cmd_sys_ready),
-      .s_data (cmd_sys_data),
-      .dst_clk(clk_ref),
-      .dst_rst(rst_ref),
-      .m_valid(cmd_ref_valid),
-      .m_ready(cmd_ref_ready),
-      .m_data (cmd_ref_data)
+      .src_clk    (clk_sys),
+      .src_rst    (rst_sys),
+      .s_valid    (cmd_sys_valid),
+      .s_ready    (cmd_sys_ready),
+      .s_data     (cmd_sys_data),
+      // A word's fate is not needed by its source here (see the
+      // specification, Bundle handshake).
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_delivered(),
+      .s_dropped  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .dst_clk    (clk_ref),
+      .dst_rst    (rst_ref),
+      .m_valid    (cmd_ref_valid),
+      .m_ready    (cmd_ref_ready),
+      .m_data     (cmd_ref_data)
   );
 
   // Both sides reset from rst_sys: the write side's reset is registered and
   // synchronized into clk_ref inside the FIFO, and nothing else uses it (the
-  // verdict unit drops records silently while it holds). rst_ref leaves the
-  // records.
+  // FIFO reads full while it holds, so the verdict unit marks lost for what
+  // it refuses). rst_ref leaves the records.
   vox_async_fifo #(
       .WIDTH     (RECORD_WIDTH),
       .ADDR_WIDTH(FIFO_ADDR_WIDTH)

@@ -1,5 +1,5 @@
 // Configuration controller (clk_sys): parses s_cfg words into the shadow
-// LOW_LIMIT/HIGH_LIMIT/WINDOW set, commits it to the reference domain through
+// LOW_LIMIT/HIGH_LIMIT/WINDOW/SELFTEST_PERIOD set, commits it to the reference domain through
 // the command bundle, sends CLEAR and SELFTEST, resynchronizes the reference
 // domain's settings after either reset, reads back both sets, STATUS and the
 // counts. The common vox_cfg_front holds the input and record registers, the
@@ -11,7 +11,8 @@ module vox_fmon_cfg_ctrl #(
     parameter integer LOW_LIMIT = 3800,
     parameter integer HIGH_LIMIT = 4200,
     parameter integer RESP_TIMEOUT = 16,
-    parameter integer SYS_PER_REF = 16
+    parameter integer SYS_PER_REF = 16,
+    parameter integer SELFTEST_PERIOD = 0
 ) (
     input  wire        clk_sys,
     input  wire        rst_sys,
@@ -20,10 +21,11 @@ module vox_fmon_cfg_ctrl #(
     input  wire [31:0] s_cfg_data,
     output wire        m_cmd_valid,
     input  wire        m_cmd_ready,
-    output wire [57:0] m_cmd_data,
+    output wire [73:0] m_cmd_data,
     input  wire        fault,
     input  wire        in_range,
     input  wire        settings_stale,
+    input  wire [ 7:0] selftest_count,
     input  wire [19:0] latest_count,
     input  wire        latest_complete,
     output wire        fault_sys,
@@ -49,6 +51,7 @@ module vox_fmon_cfg_ctrl #(
   localparam [COUNT_WIDTH-1:0] RESET_LOW = LOW_LIMIT[COUNT_WIDTH-1:0];
   localparam [COUNT_WIDTH-1:0] RESET_HIGH = HIGH_LIMIT[COUNT_WIDTH-1:0];
   localparam [WINDOW_WIDTH-1:0] RESET_WINDOW = WINDOW[WINDOW_WIDTH-1:0];
+  localparam [PERIOD_WIDTH-1:0] RESET_PERIOD = SELFTEST_PERIOD[PERIOD_WIDTH-1:0];
 
   // ------------------------------------------------------------ crossings
   // Reference-domain levels, each changing at most once a window.
@@ -79,6 +82,34 @@ module vox_fmon_cfg_ctrl #(
       .d  (settings_stale),
       .q  (stale_synced)
   );
+
+  // The self-test count steps once per self-test in Gray code, so each bit
+  // crosses on its own and the synchronized value is the old or the new one.
+  wire [SELFTEST_COUNT_WIDTH-1:0] selftest_gray_synced;
+  reg  [SELFTEST_COUNT_WIDTH-1:0] selftest_count_bin;
+
+  genvar count_bit;
+  generate
+    for (
+        count_bit = 0; count_bit < SELFTEST_COUNT_WIDTH; count_bit = count_bit + 1
+    ) begin : g_selftest_count_sync
+      vox_sync_bit #(
+          .STAGES(SYNC_STAGES)
+      ) u_selftest_count_sync (
+          .clk(clk_sys),
+          .d  (selftest_count[count_bit]),
+          .q  (selftest_gray_synced[count_bit])
+      );
+    end
+  endgenerate
+
+  integer bit_pos;
+  always @* begin
+    selftest_count_bin[SELFTEST_COUNT_WIDTH-1] = selftest_gray_synced[SELFTEST_COUNT_WIDTH-1];
+    for (bit_pos = SELFTEST_COUNT_WIDTH - 2; bit_pos >= 0; bit_pos = bit_pos - 1) begin
+      selftest_count_bin[bit_pos] = selftest_count_bin[bit_pos+1] ^ selftest_gray_synced[bit_pos];
+    end
+  end
 
   // ------------------------------------------------------------ front end
   wire [7:0] word_index;
@@ -152,9 +183,11 @@ module vox_fmon_cfg_ctrl #(
   reg [COUNT_WIDTH-1:0] shadow_low_reg;
   reg [COUNT_WIDTH-1:0] shadow_high_reg;
   reg [WINDOW_WIDTH-1:0] shadow_window_reg;
+  reg [PERIOD_WIDTH-1:0] shadow_period_reg;
   reg [COUNT_WIDTH-1:0] active_low_reg;
   reg [COUNT_WIDTH-1:0] active_high_reg;
   reg [WINDOW_WIDTH-1:0] active_window_reg;
+  reg [PERIOD_WIDTH-1:0] active_period_reg;
   reg commit_inflight_reg;
   reg resync_pending_reg;
   reg resync_inflight_reg;
@@ -163,7 +196,8 @@ module vox_fmon_cfg_ctrl #(
   wire field_is_low = word_names_field && (word_field == CFG_LOW_LIMIT);
   wire field_is_high = word_names_field && (word_field == CFG_HIGH_LIMIT);
   wire field_is_window = word_names_field && (word_field == CFG_WINDOW);
-  wire field_is_setting = field_is_low || field_is_high || field_is_window;
+  wire field_is_period = word_names_field && (word_field == CFG_SELFTEST_PERIOD);
+  wire field_is_setting = field_is_low || field_is_high || field_is_window || field_is_period;
   wire field_is_status = word_names_field && (word_field == CFG_STATUS);
   wire field_is_latest = word_names_field && (word_field == CFG_LATEST_COUNT);
   wire field_is_commit_count = word_names_field && (word_field == CFG_COMMIT_COUNT);
@@ -183,6 +217,8 @@ module vox_fmon_cfg_ctrl #(
   // expected count overflow. CLEAR and SELFTEST carry value 0.
   wire [COUNT_WIDTH-1:0] value_count = word_value[COUNT_WIDTH-1:0];
   wire [WINDOW_WIDTH-1:0] value_window = word_value[WINDOW_WIDTH-1:0];
+  wire [PERIOD_WIDTH-1:0] value_period = word_value[PERIOD_WIDTH-1:0];
+  wire period_bits_ok = (word_value[WORD_VALUE_WIDTH-1:PERIOD_WIDTH] == 0);
   wire count_bits_ok = (word_value[WORD_VALUE_WIDTH-1:COUNT_WIDTH] == 0);
   wire window_bits_ok = (word_value[WORD_VALUE_WIDTH-1:WINDOW_WIDTH] == 0);
   wire value_is_zero = (word_value == 0);
@@ -199,6 +235,7 @@ module vox_fmon_cfg_ctrl #(
   assign value_ok = field_is_low ? count_bits_ok :
                     field_is_high ? count_bits_ok && (value_count != COUNT_MAX) :
                     field_is_window ? window_bits_ok && window_not_above_max :
+                    field_is_period ? period_bits_ok :
                     value_is_zero;
   assign value_low = (field_is_low && (value_count == 0)) ||
       (field_is_window && (value_window < WINDOW_MIN));
@@ -246,9 +283,10 @@ module vox_fmon_cfg_ctrl #(
   wire [COUNT_WIDTH-1:0] send_low = send_shadow ? shadow_low_reg : active_low_reg;
   wire [COUNT_WIDTH-1:0] send_high = send_shadow ? shadow_high_reg : active_high_reg;
   wire [WINDOW_WIDTH-1:0] send_window = send_shadow ? shadow_window_reg : active_window_reg;
+  wire [PERIOD_WIDTH-1:0] send_period = send_shadow ? shadow_period_reg : active_period_reg;
 
   assign m_cmd_valid = resync_pending_reg || user_send;
-  assign m_cmd_data  = {send_code, send_window, send_high, send_low};
+  assign m_cmd_data  = {send_period, send_code, send_window, send_high, send_low};
 
   // ------------------------------------------------------------ read values
   reg [VALUE_WIDTH-1:0] status_value;
@@ -261,11 +299,13 @@ module vox_fmon_cfg_ctrl #(
     status_value[STATUS_BUSY_BIT] = !m_cmd_ready || commit_inflight_reg || resync_pending_reg;
     status_value[STATUS_COMPLETE_BIT] = latest_complete;
     status_value[STATUS_STALE_BIT] = stale_synced;
+    status_value[STATUS_SELFTEST_COUNT_LSB+:SELFTEST_COUNT_WIDTH] = selftest_count_bin;
   end
 
   wire [COUNT_WIDTH-1:0] read_low = word_is_shadow_read ? shadow_low_reg : active_low_reg;
   wire [COUNT_WIDTH-1:0] read_high = word_is_shadow_read ? shadow_high_reg : active_high_reg;
   wire [WINDOW_WIDTH-1:0] read_window = word_is_shadow_read ? shadow_window_reg : active_window_reg;
+  wire [PERIOD_WIDTH-1:0] read_period = word_is_shadow_read ? shadow_period_reg : active_period_reg;
 
   reg [VALUE_WIDTH-1:0] read_value_mux;
 
@@ -277,6 +317,8 @@ module vox_fmon_cfg_ctrl #(
       read_value_mux = read_high;
     end else if (field_is_window) begin
       read_value_mux[WINDOW_WIDTH-1:0] = read_window;
+    end else if (field_is_period) begin
+      read_value_mux[PERIOD_WIDTH-1:0] = read_period;
     end else if (field_is_status) begin
       read_value_mux = status_value;
     end else if (field_is_latest) begin
@@ -292,15 +334,18 @@ module vox_fmon_cfg_ctrl #(
   wire write_low = write_en && field_is_low;
   wire write_high = write_en && field_is_high;
   wire write_window = write_en && field_is_window;
+  wire write_period = write_en && field_is_period;
 
   always @(posedge clk_sys) begin
     if (rst_sys) begin
       shadow_low_reg      <= RESET_LOW;
       shadow_high_reg     <= RESET_HIGH;
       shadow_window_reg   <= RESET_WINDOW;
+      shadow_period_reg   <= RESET_PERIOD;
       active_low_reg      <= RESET_LOW;
       active_high_reg     <= RESET_HIGH;
       active_window_reg   <= RESET_WINDOW;
+      active_period_reg   <= RESET_PERIOD;
       commit_inflight_reg <= 1'b0;
       // Both domains return to the parameter set: the reference domain
       // keeps its settings through rst_sys until this resync reaches it.
@@ -311,12 +356,15 @@ module vox_fmon_cfg_ctrl #(
         shadow_low_reg    <= active_low_reg;
         shadow_high_reg   <= active_high_reg;
         shadow_window_reg <= active_window_reg;
+        shadow_period_reg <= active_period_reg;
       end else if (write_low) begin
         shadow_low_reg <= value_count;
       end else if (write_high) begin
         shadow_high_reg <= value_count;
       end else if (write_window) begin
         shadow_window_reg <= value_window;
+      end else if (write_period) begin
+        shadow_period_reg <= value_period;
       end
       // The committed set is the active set from the cycle it is sent; the
       // reference domain takes it at its next window boundary.
@@ -324,6 +372,7 @@ module vox_fmon_cfg_ctrl #(
         active_low_reg      <= shadow_low_reg;
         active_high_reg     <= shadow_high_reg;
         active_window_reg   <= shadow_window_reg;
+        active_period_reg   <= shadow_period_reg;
         commit_inflight_reg <= 1'b1;
       end else if (commit_complete) begin
         commit_inflight_reg <= 1'b0;

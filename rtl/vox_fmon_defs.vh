@@ -27,12 +27,18 @@ localparam integer COUNT_WORD_WIDTH = 23;
 localparam integer COUNT_WORD_INDEX_LSB = 20;
 localparam integer COUNT_WORD_COMPLETE_BIT = 22;
 
-// Command bundle word (clk_sys -> clk_ref).
-localparam integer CMD_WORD_WIDTH = 58;
+// Command bundle word (clk_sys -> clk_ref): the set and the command code.
+localparam integer CMD_WORD_WIDTH = 74;
 localparam integer CMD_LOW_LSB = 0;
 localparam integer CMD_HIGH_LSB = 20;
 localparam integer CMD_WINDOW_LSB = 40;
 localparam integer CMD_CODE_LSB = 56;
+localparam integer CMD_PERIOD_LSB = 58;
+
+// Periodic self-test: SELFTEST_PERIOD in judged windows, and the Gray count
+// of self-tests run that STATUS shows.
+localparam integer PERIOD_WIDTH = 16;
+localparam integer SELFTEST_COUNT_WIDTH = 8;
 localparam [1:0] CMD_SETTINGS = 2'd0;
 localparam [1:0] CMD_CLEAR = 2'd1;
 localparam [1:0] CMD_SELFTEST = 2'd2;
@@ -61,6 +67,7 @@ localparam integer SELFTEST_ABOVE_BIT = 2;
 localparam [7:0] CFG_LOW_LIMIT = 8'h00;
 localparam [7:0] CFG_HIGH_LIMIT = 8'h01;
 localparam [7:0] CFG_WINDOW = 8'h02;
+localparam [7:0] CFG_SELFTEST_PERIOD = 8'h03;
 // Read-only fields: READ only, a write is a bad index.
 localparam [7:0] CFG_STATUS = 8'h10;
 localparam [7:0] CFG_LATEST_COUNT = 8'h11;
@@ -80,4 +87,5 @@ localparam integer STATUS_POISONED_BIT = 2;
 localparam integer STATUS_BUSY_BIT = 3;
 localparam integer STATUS_COMPLETE_BIT = 4;
 localparam integer STATUS_STALE_BIT = 5;
+localparam integer STATUS_SELFTEST_COUNT_LSB = 6;
 /* verilator lint_on UNUSEDPARAM */

@@ -1,14 +1,16 @@
 // Verdict unit (clk_ref): window generator and Gray window index, response
 // timeout, the verdict FSM that judges each window's clk_sys count against
 // the limits it ran with, the sticky fault, the reference-domain settings,
-// CLEAR and SELFTEST, and the records written into the record FIFO.
+// CLEAR, the commanded and periodic self-test, and the records written into
+// the record FIFO.
 
 module vox_fmon_verdict #(
     parameter integer WINDOW = 250,
     parameter integer LOW_LIMIT = 3800,
     parameter integer HIGH_LIMIT = 4200,
     parameter integer RESP_TIMEOUT = 16,
-    parameter integer SYS_PER_REF = 16
+    parameter integer SYS_PER_REF = 16,
+    parameter integer SELFTEST_PERIOD = 0
 ) (
     input  wire        clk_ref,
     input  wire        rst_ref,
@@ -17,12 +19,13 @@ module vox_fmon_verdict #(
     input  wire [22:0] s_count_data,
     input  wire        s_cmd_valid,
     output wire        s_cmd_ready,
-    input  wire [57:0] s_cmd_data,
+    input  wire [73:0] s_cmd_data,
     input  wire        wr_full,
     output wire [ 1:0] window_index,
     output wire        fault,
     output wire        in_range,
     output wire        settings_stale,
+    output wire [ 7:0] selftest_count,
     output wire        m_wr_valid,
     output wire [31:0] m_wr_data
 );
@@ -50,6 +53,10 @@ module vox_fmon_verdict #(
   localparam [WINDOW_WIDTH-1:0] WINDOW_MIN_VALUE = WINDOW_MIN[WINDOW_WIDTH-1:0];
   localparam [WINDOW_WIDTH-1:0] WINDOW_MAX_VALUE = WINDOW_MAX[WINDOW_WIDTH-1:0];
   localparam [COUNT_WIDTH-1:0] LIMIT_ZERO = 0;
+  localparam [PERIOD_WIDTH-1:0] RESET_PERIOD = SELFTEST_PERIOD[PERIOD_WIDTH-1:0];
+  localparam [PERIOD_WIDTH-1:0] PERIOD_ZERO = 0;
+  localparam [PERIOD_WIDTH-1:0] PERIOD_ONE = 1;
+  localparam [SELFTEST_COUNT_WIDTH-1:0] SELFTEST_COUNT_ONE = 1;
 
   // The unit relies on these ranges; the top level checks them too, this
   // keeps the unit safe when instanced alone.
@@ -68,6 +75,9 @@ module vox_fmon_verdict #(
     begin : g_bad_limits
       vox_fmon_param_error_limits_must_be_1_le_low_lt_high_le_1048574 u_param_error ();
     end
+    if (SELFTEST_PERIOD < 0 || SELFTEST_PERIOD > (1 << PERIOD_WIDTH) - 1) begin : g_bad_period
+      vox_fmon_param_error_selftest_period_must_be_0_to_65535 u_param_error ();
+    end
   endgenerate
 
   // ------------------------------------------------------------ state
@@ -79,6 +89,9 @@ module vox_fmon_verdict #(
   reg [COUNT_WIDTH-1:0] active_low_reg;
   reg [COUNT_WIDTH-1:0] active_high_reg;
   reg [WINDOW_WIDTH-1:0] active_window_reg;
+  reg [PERIOD_WIDTH-1:0] active_period_reg;
+  // Judged windows since the last self-test, for the periodic one.
+  reg [PERIOD_WIDTH-1:0] period_count_reg;
   reg [COUNT_WIDTH-1:0] judged_low_reg;
   reg [COUNT_WIDTH-1:0] judged_high_reg;
   // partial: the running window began before rst_ref released; awaited
@@ -94,6 +107,10 @@ module vox_fmon_verdict #(
   reg fault_reg;
   reg in_range_reg;
   reg armed_reg;
+  // The judgement of the window under self-test, for the expected values.
+  reg judged_below_reg;
+  reg judged_above_reg;
+  reg [SELFTEST_COUNT_WIDTH-1:0] selftest_gray_reg;
   reg stale_reg;
   reg lost_reg;
 
@@ -105,6 +122,7 @@ module vox_fmon_verdict #(
   wire [COUNT_WIDTH-1:0] cmd_low = s_cmd_data[CMD_LOW_LSB+:COUNT_WIDTH];
   wire [COUNT_WIDTH-1:0] cmd_high = s_cmd_data[CMD_HIGH_LSB+:COUNT_WIDTH];
   wire [WINDOW_WIDTH-1:0] cmd_window = s_cmd_data[CMD_WINDOW_LSB+:WINDOW_WIDTH];
+  wire [PERIOD_WIDTH-1:0] cmd_period = s_cmd_data[CMD_PERIOD_LSB+:PERIOD_WIDTH];
   wire in_run = (state_reg == VERDICT_RUN);
   // A set that breaks the settings rules (a power-up or upset word) is
   // taken and ignored: the active set stays and so does the stale flag, so
@@ -173,7 +191,23 @@ module vox_fmon_verdict #(
 
   wire count_outside = count_below || count_above;
   wire judge_out = in_judge && count_outside;
-  wire selftest_fail = in_selftest && !count_outside;
+
+  // Each swapped compare against the value it must give, worked out without
+  // the comparators under test: equality with the judged limits and the
+  // window's own judgement. Strictly between the limits both must be true,
+  // so a comparator stuck at "not below" or "not above" fails.
+  wire count_at_low = (count_reg == judged_low_reg);
+  wire count_at_high = (count_reg == judged_high_reg);
+  wire expect_below = !(count_at_high || judged_above_reg);
+  wire expect_above = !(count_at_low || judged_below_reg);
+  wire selftest_wrong = (count_below != expect_below) || (count_above != expect_above);
+  wire selftest_fail = in_selftest && selftest_wrong;
+
+  // The periodic self-test is due on the SELFTEST_PERIOD-th judged window
+  // since the last self-test of either kind.
+  wire periodic_due = (active_period_reg != PERIOD_ZERO) &&
+      (period_count_reg >= active_period_reg - PERIOD_ONE);
+  wire selftest_next = armed_reg || periodic_due;
   // A state code outside the five is an upset: the monitor can no longer
   // vouch for its verdicts.
   wire state_illegal = (state_reg > VERDICT_SELFTEST);
@@ -194,7 +228,7 @@ module vox_fmon_verdict #(
           state_next = VERDICT_RUN;
         end
       end
-      VERDICT_JUDGE: state_next = armed_reg ? VERDICT_SELFTEST : VERDICT_RUN;
+      VERDICT_JUDGE: state_next = selftest_next ? VERDICT_SELFTEST : VERDICT_RUN;
       default: state_next = VERDICT_RUN;
     endcase
   end
@@ -233,7 +267,7 @@ module vox_fmon_verdict #(
     end else if (in_selftest) begin
       record_valid                   = 1'b1;
       record_type                    = EVT_SELFTEST;
-      record_tag[SELFTEST_FAIL_BIT]  = !count_outside;
+      record_tag[SELFTEST_FAIL_BIT]  = selftest_wrong;
       record_tag[SELFTEST_BELOW_BIT] = count_below;
       record_tag[SELFTEST_ABOVE_BIT] = count_above;
       record_value                   = count_reg;
@@ -241,9 +275,25 @@ module vox_fmon_verdict #(
   end
 
   // The FIFO cannot hold the verdict domain back: a record that finds it
-  // full is dropped and marks the next one written. INIT holds through
-  // rst_ref, but its RESTART record belongs to the cycle after it.
+  // full, or in its write-side reset (full reads 1 then), is dropped and
+  // marks the next one written. INIT holds through rst_ref, but its RESTART
+  // record belongs to the cycle after it.
   wire record_write = record_valid && !wr_full && !rst_ref;
+
+  // ------------------------------------------------------------ self-test count
+  reg [SELFTEST_COUNT_WIDTH-1:0] selftest_bin;
+  reg [SELFTEST_COUNT_WIDTH-1:0] selftest_bin_next;
+  reg [SELFTEST_COUNT_WIDTH-1:0] selftest_gray_next;
+  integer bit_pos;
+
+  always @* begin
+    selftest_bin[SELFTEST_COUNT_WIDTH-1] = selftest_gray_reg[SELFTEST_COUNT_WIDTH-1];
+    for (bit_pos = SELFTEST_COUNT_WIDTH - 2; bit_pos >= 0; bit_pos = bit_pos - 1) begin
+      selftest_bin[bit_pos] = selftest_bin[bit_pos+1] ^ selftest_gray_reg[bit_pos];
+    end
+    selftest_bin_next  = selftest_bin + SELFTEST_COUNT_ONE;
+    selftest_gray_next = selftest_bin_next ^ (selftest_bin_next >> 1);
+  end
 
   // ------------------------------------------------------------ fault
   // Set wins over clear, though the two never meet: CLEAR is taken in RUN
@@ -260,6 +310,8 @@ module vox_fmon_verdict #(
       active_low_reg      <= RESET_LOW;
       active_high_reg     <= RESET_HIGH;
       active_window_reg   <= RESET_WINDOW;
+      active_period_reg   <= RESET_PERIOD;
+      period_count_reg    <= PERIOD_ZERO;
       judged_low_reg      <= RESET_LOW;
       judged_high_reg     <= RESET_HIGH;
       partial_reg         <= 1'b1;
@@ -273,6 +325,9 @@ module vox_fmon_verdict #(
       fault_reg           <= 1'b1;
       in_range_reg        <= 1'b0;
       armed_reg           <= 1'b0;
+      judged_below_reg    <= 1'b0;
+      judged_above_reg    <= 1'b0;
+      selftest_gray_reg   <= {SELFTEST_COUNT_WIDTH{1'b0}};
       stale_reg           <= 1'b1;
       lost_reg            <= 1'b0;
     end else begin
@@ -292,6 +347,7 @@ module vox_fmon_verdict #(
           active_low_reg    <= cmd_low;
           active_high_reg   <= cmd_high;
           active_window_reg <= cmd_window;
+          active_period_reg <= cmd_period;
           stale_reg         <= 1'b0;
         end else begin
           window_count_reg <= active_window_reg - WINDOW_ONE;
@@ -309,6 +365,13 @@ module vox_fmon_verdict #(
       if (in_judge) begin
         judged_count_reg <= count_reg;
         in_range_reg     <= !count_outside;
+        judged_below_reg <= count_below;
+        judged_above_reg <= count_above;
+        if (selftest_next) begin
+          period_count_reg <= PERIOD_ZERO;
+        end else if (active_period_reg != PERIOD_ZERO) begin
+          period_count_reg <= period_count_reg + PERIOD_ONE;
+        end
       end else if (timed_out || selftest_fail || state_illegal) begin
         in_range_reg <= 1'b0;
       end
@@ -316,6 +379,11 @@ module vox_fmon_verdict #(
         armed_reg <= 1'b1;
       end else if (in_selftest) begin
         armed_reg <= 1'b0;
+      end
+      // Gray: one bit changes per self-test, so cfg_ctrl can synchronize it
+      // bit by bit.
+      if (in_selftest) begin
+        selftest_gray_reg <= selftest_gray_next;
       end
       if (fault_set) begin
         fault_reg <= 1'b1;
@@ -334,6 +402,7 @@ module vox_fmon_verdict #(
   assign fault          = fault_reg;
   assign in_range       = in_range_reg;
   assign settings_stale = stale_reg;
+  assign selftest_count = selftest_gray_reg;
   assign m_wr_valid     = record_write;
   assign m_wr_data      = {record_type, lost_reg, record_tag, record_value};
 

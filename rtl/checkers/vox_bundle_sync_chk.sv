@@ -1,97 +1,119 @@
-// Bound checker for vox_bundle_sync: the held word and the request do not
-// move while a word is pending, one acknowledge per request, m_valid low in
-// destination reset, the power-up reset order, and the valid/ready rules on
-// both sides.
+// Bound checker for vox_bundle_sync: the request code steps one bit at a
+// time, the held word changes only at a send, m_valid held until taken and
+// offered only while the source holds the word, every take a word sent and
+// not yet taken or dropped, one outcome per send and the right one, and the
+// valid/ready rules on both sides.
 
 module vox_bundle_sync_chk #(
-    parameter int WIDTH  = 32,
-    parameter int STAGES = 2
+    parameter int WIDTH = 32
 ) (
     input logic             src_clk,
     input logic             src_rst,
     input logic             s_valid,
     input logic             s_ready,
     input logic [WIDTH-1:0] s_data,
+    input logic             s_delivered,
+    input logic             s_dropped,
     input logic             dst_clk,
     input logic             dst_rst,
     input logic             m_valid,
     input logic             m_ready,
     input logic [WIDTH-1:0] m_data,
-    input logic             req_reg,
+    input logic [      1:0] code_reg,
     input logic [WIDTH-1:0] data_reg,
-    input logic             pending,
-    input logic             ack_reg
+    input logic             send,
+    input logic             ack_seen,
+    input logic             dst_ack_reg,
+    input logic             held_reg,
+    input logic             armed_reg,
+    input logic             take
 );
 
-  // The request/acknowledge pair starts from random values until the
-  // destination has been reset once; checker bookkeeping starts from 0.
+  localparam logic [1:0] CODE_IDLE = 2'b00;
+  localparam logic [1:0] CODE_SYNC = 2'b01;
+  localparam logic [1:0] CODE_WORD = 2'b10;
+  localparam logic [1:0] CODE_CANCEL = 2'b11;
+
+  // Checker bookkeeping starts from 0: each side counts as reset from the
+  // first edge that samples its reset. Sends are numbered on the source
+  // clock; the destination records the number of the word it takes, the
+  // source the number of a word it reports dropped.
+  logic src_reset_seen = 1'b0;
   logic dst_reset_seen = 1'b0;
   logic src_rst_prev = 1'b0;
+  logic outcome_pending = 1'b0;
+  int unsigned send_seq = 0;
+  int unsigned taken_seq = 0;
+  int unsigned dropped_seq = 0;
+  logic [WIDTH-1:0] sent_word = '0;
 
-  always @(posedge dst_clk) if (dst_rst) dst_reset_seen <= 1'b1;
-  always @(posedge src_clk) src_rst_prev <= src_rst;
-
-  // Power-up reset order: the loop's synchronizers are not reset, so a
-  // power-up state may hold several transitions. With the request still,
-  // STAGES + 1 destination edges in reset bring the request synchronizer and
-  // the acknowledge to the request; STAGES more source edges in reset bring
-  // the acknowledge synchronizer to it. Only then may the source reset end.
-  localparam int DRAIN_DST_EDGES = STAGES + 1;
-  localparam int DRAIN_SRC_EDGES = STAGES;
-  int unsigned powerup_dst_edges = 0;
-  int unsigned powerup_src_edges = 0;
-  logic powerup_src_released = 1'b0;
-
-  always @(posedge dst_clk)
-    if (powerup_dst_edges < DRAIN_DST_EDGES)
-      powerup_dst_edges <= dst_rst ? powerup_dst_edges + 1 : 0;
+  wire both_reset = src_reset_seen && dst_reset_seen;
 
   always @(posedge src_clk) begin
-    if (!src_rst) powerup_src_released <= 1'b1;
-    else if (powerup_dst_edges >= DRAIN_DST_EDGES && powerup_src_edges < DRAIN_SRC_EDGES)
-      powerup_src_edges <= powerup_src_edges + 1;
+    src_rst_prev <= src_rst;
+    if (src_rst) src_reset_seen <= 1'b1;
+    if (src_rst) outcome_pending <= 1'b0;
+    else if (send) outcome_pending <= 1'b1;
+    else if (s_delivered || s_dropped) outcome_pending <= 1'b0;
+    if (send && src_reset_seen) begin
+      send_seq  <= send_seq + 1;
+      sent_word <= s_data;
+    end
+    if (!src_rst && s_dropped) dropped_seq <= send_seq;
   end
 
-  a_powerup_reset_order :
-  assert property (@(posedge src_clk)
-      !powerup_src_released && !src_rst |-> powerup_src_edges >= DRAIN_SRC_EDGES)
-  else
-    $error(
-        "bundle_sync: source reset ended at power-up after %0d destination and %0d source edges in reset, at least %0d and then %0d required",
-        powerup_dst_edges,
-        powerup_src_edges,
-        DRAIN_DST_EDGES,
-        DRAIN_SRC_EDGES
-    );
+  always @(posedge dst_clk) begin
+    if (dst_rst) dst_reset_seen <= 1'b1;
+    if (take && !dst_rst) taken_seq <= send_seq;
+  end
 
   // ------------------------------------------------------------ source
-  // One-expression form for the formal flow: the held word and the request
-  // change only on a handshake, and none is possible while pending.
-  a_no_send_while_pending :
-  assert property (@(posedge src_clk) pending |-> !s_ready)
-  else $error("bundle_sync: s_ready high while a word is pending");
+  a_src_reset_state :
+  assert property (@(posedge src_clk) src_rst |=> code_reg == CODE_SYNC)
+  else $error("bundle_sync: source code %b after src_rst", code_reg);
 
-  a_data_stable_while_pending :
-  assert property (@(posedge src_clk) pending |=> $stable(data_reg) && $stable(req_reg))
-  else $error("bundle_sync: held word %h -> %h while pending", $past(data_reg), data_reg);
+  // One bit at a time: the destination never sees a mix of two codes.
+  a_code_one_bit :
+  assert property (@(posedge src_clk) disable iff (src_rst || !src_reset_seen)
+      !src_rst_prev |-> $countones(
+      code_reg ^ $past(code_reg)
+  ) <= 1)
+  else $error("bundle_sync: source code %b -> %b", $past(code_reg), code_reg);
 
-  a_req_moves_on_handshake :
-  assert property (@(posedge src_clk) disable iff (!dst_reset_seen)
-      !(s_valid && s_ready) |=> $stable(
-      req_reg
-  ) && $stable(
-      data_reg
-  ))
-  else $error("bundle_sync: request or held word changed without a handshake");
+  a_ready_only_idle :
+  assert property (@(posedge src_clk) disable iff (!src_reset_seen)
+      s_ready |-> code_reg == CODE_IDLE && !ack_seen)
+  else $error("bundle_sync: s_ready high in source code %b", code_reg);
 
-  // No word starts at an edge that samples the source reset.
+  // One-expression form: the held word changes only at a send.
+  a_data_only_on_send :
+  assert property (@(posedge src_clk) disable iff (!src_reset_seen) !send |=> $stable(data_reg))
+  else $error("bundle_sync: held word %h -> %h without a send", $past(data_reg), data_reg);
+
   a_no_send_in_src_reset :
-  assert property (@(posedge src_clk) disable iff (!dst_reset_seen) src_rst |=> $stable(req_reg))
+  assert property (@(posedge src_clk) src_rst |-> !send)
   else $error("bundle_sync: word sent at an edge that sampled the source reset");
 
-  a_ready_low_in_src_reset :
-  assert property (@(posedge src_clk) src_rst && src_rst_prev |-> !s_ready)
-  else $error("bundle_sync: s_ready high under the source reset");
+  a_one_outcome :
+  assert property (@(posedge src_clk) disable iff (src_rst || !src_reset_seen)
+      (s_delivered || s_dropped) |-> !(s_delivered && s_dropped) &&
+      (code_reg == CODE_WORD || code_reg == CODE_CANCEL) && outcome_pending)
+  else $error("bundle_sync: outcome without a word in flight, or both outcomes");
+
+  a_send_when_resolved :
+  assert property (@(posedge src_clk) disable iff (src_rst || !src_reset_seen)
+      send |-> !outcome_pending)
+  else $error("bundle_sync: word sent while the previous one is unresolved");
+
+  a_delivered_was_taken :
+  assert property (@(posedge src_clk) disable iff (src_rst || !both_reset)
+      s_delivered |-> taken_seq == send_seq)
+  else $error("bundle_sync: s_delivered for word %0d, last taken %0d", send_seq, taken_seq);
+
+  a_dropped_not_taken :
+  assert property (@(posedge src_clk) disable iff (src_rst || !both_reset)
+      s_dropped |-> taken_seq != send_seq)
+  else $error("bundle_sync: s_dropped for word %0d, which was taken", send_seq);
 
   // Environment rule: the source holds its word until it is taken.
   a_s_valid_held :
@@ -106,6 +128,15 @@ module vox_bundle_sync_chk #(
   assert property (@(posedge dst_clk) dst_rst |-> !m_valid)
   else $error("bundle_sync: m_valid high under the destination reset");
 
+  a_dst_reset_state :
+  assert property (@(posedge dst_clk) dst_rst |=> !dst_ack_reg && !held_reg && !armed_reg)
+  else $error("bundle_sync: destination not in its reset state after dst_rst");
+
+  a_m_valid_armed :
+  assert property (@(posedge dst_clk) disable iff (!dst_reset_seen)
+      m_valid |-> armed_reg && !dst_ack_reg)
+  else $error("bundle_sync: m_valid before the request was seen low, or with the acknowledge");
+
   a_m_valid_held :
   assert property (@(posedge dst_clk) disable iff (dst_rst || !dst_reset_seen)
       m_valid && !m_ready |=> m_valid && $stable(
@@ -113,23 +144,36 @@ module vox_bundle_sync_chk #(
   ))
   else $error("bundle_sync: m_valid dropped or m_data changed before m_ready");
 
-  // A taken word cannot be offered again: the next request needs the
-  // acknowledge to reach the source first.
-  a_one_ack_per_request :
+  a_ack_rises_on_take :
   assert property (@(posedge dst_clk) disable iff (dst_rst || !dst_reset_seen)
-      m_valid && m_ready |=> !m_valid)
-  else $error("bundle_sync: word offered twice");
+      !dst_ack_reg ##1 dst_ack_reg |-> $past(
+      take
+  ))
+  else $error("bundle_sync: acknowledge rose without a take");
 
-  // While offered, the word is the source's held word and the source still
-  // counts it as pending.
-  a_offered_word_pending :
-  assert property (@(posedge dst_clk) disable iff (dst_rst || !dst_reset_seen)
-      m_valid |-> pending && m_data == data_reg)
-  else $error("bundle_sync: word offered while the source is not pending");
+  // Every take is the latest word sent, not taken before and not reported
+  // dropped: nothing delivered that was not sent, nothing twice, nothing
+  // changed.
+  a_take_is_sent_word :
+  assert property (@(posedge dst_clk) disable iff (dst_rst || !both_reset)
+      take |-> send_seq != taken_seq && send_seq != dropped_seq && m_data == sent_word)
+  else
+    $error(
+        "bundle_sync: took %h as word %0d (last taken %0d, dropped %0d, sent %h)",
+        m_data,
+        send_seq,
+        taken_seq,
+        dropped_seq,
+        sent_word
+    );
+
+  // While offered, the word is the source's: the source is in WORD or
+  // CANCEL, or reset and waiting for an echo that a held word keeps back.
+  a_offered_word_held_by_source :
+  assert property (@(posedge dst_clk) disable iff (dst_rst || !both_reset)
+      m_valid |-> code_reg != CODE_IDLE)
+  else $error("bundle_sync: word offered while the source is idle");
 
 endmodule
 
-bind vox_bundle_sync vox_bundle_sync_chk #(
-    .WIDTH (WIDTH),
-    .STAGES(STAGES)
-) u_bundle_sync_chk (.*);
+bind vox_bundle_sync vox_bundle_sync_chk #(.WIDTH(WIDTH)) u_bundle_sync_chk (.*);

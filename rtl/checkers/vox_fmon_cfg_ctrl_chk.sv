@@ -1,14 +1,15 @@
 // Bound checker for vox_fmon_cfg_ctrl: the active set is always legal and
 // changes only whole on a COMMIT send, one command at a time on the command
-// bundle, the record register never overwritten, and the s_cfg, m_cmd and
-// m_rec stream rules.
+// bundle, the record register never overwritten, the self-test count in
+// STATUS, and the s_cfg, m_cmd and m_rec stream rules.
 
 module vox_fmon_cfg_ctrl_chk #(
     parameter int WINDOW = 250,
     parameter int LOW_LIMIT = 3800,
     parameter int HIGH_LIMIT = 4200,
     parameter int RESP_TIMEOUT = 16,
-    parameter int SYS_PER_REF = 16
+    parameter int SYS_PER_REF = 16,
+    parameter int SELFTEST_PERIOD = 0
 ) (
     input logic        clk_sys,
     input logic        rst_sys,
@@ -17,7 +18,7 @@ module vox_fmon_cfg_ctrl_chk #(
     input logic [31:0] s_cfg_data,
     input logic        m_cmd_valid,
     input logic        m_cmd_ready,
-    input logic [57:0] m_cmd_data,
+    input logic [73:0] m_cmd_data,
     input logic        m_rec_valid,
     input logic        m_rec_ready,
     input logic [31:0] m_rec_data,
@@ -36,7 +37,11 @@ module vox_fmon_cfg_ctrl_chk #(
     input logic [15:0] shadow_window_reg,
     input logic [19:0] active_low_reg,
     input logic [19:0] active_high_reg,
-    input logic [15:0] active_window_reg
+    input logic [15:0] active_window_reg,
+    input logic [15:0] shadow_period_reg,
+    input logic [15:0] active_period_reg,
+    input logic [ 7:0] selftest_gray_synced,
+    input logic [ 7:0] selftest_count_bin
 );
 
   `include "vox_fmon_defs.vh"
@@ -74,6 +79,7 @@ module vox_fmon_cfg_ctrl_chk #(
       int'(active_low_reg) == LOW_LIMIT && int'(active_high_reg) == HIGH_LIMIT &&
       int'(active_window_reg) == WINDOW && int'(shadow_low_reg) == LOW_LIMIT &&
       int'(shadow_high_reg) == HIGH_LIMIT && int'(shadow_window_reg) == WINDOW &&
+      int'(shadow_period_reg) == SELFTEST_PERIOD && int'(active_period_reg) == SELFTEST_PERIOD &&
       resync_pending_reg && !commit_inflight_reg)
   else $error("cfg_ctrl: sets after rst_sys are not the parameter set");
 
@@ -84,6 +90,8 @@ module vox_fmon_cfg_ctrl_chk #(
       active_high_reg
   ) && $stable(
       active_window_reg
+  ) && $stable(
+      active_period_reg
   )) |-> $past(
       user_send && commit_send
   ))
@@ -97,8 +105,27 @@ module vox_fmon_cfg_ctrl_chk #(
       shadow_high_reg
   ) && active_window_reg == $past(
       shadow_window_reg
+  ) && active_period_reg == $past(
+      shadow_period_reg
   ))
   else $error("cfg_ctrl: COMMIT did not copy the whole shadow");
+
+  // The command word carries the set it names: the shadow for a COMMIT, the
+  // active set otherwise, SELFTEST_PERIOD included.
+  a_sent_period :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      m_cmd_valid |-> m_cmd_data[CMD_PERIOD_LSB+:16] == (user_send && commit_send ?
+      shadow_period_reg : active_period_reg))
+  else $error("cfg_ctrl: command word carries SELFTEST_PERIOD %0d", m_cmd_data[CMD_PERIOD_LSB+:16]);
+
+  // STATUS shows the synchronized Gray self-test count in binary.
+  a_selftest_count_decoded :
+  assert property (@(posedge clk_sys) (selftest_count_bin ^ (selftest_count_bin >> 1)) ==
+      selftest_gray_synced)
+  else
+    $error(
+        "cfg_ctrl: self-test count %0d is not the Gray %h", selftest_count_bin, selftest_gray_synced
+    );
 
   a_sent_set_legal :
   assert property (@(posedge clk_sys) disable iff (rst_sys)
@@ -180,11 +207,12 @@ module vox_fmon_cfg_ctrl_chk #(
 endmodule
 
 bind vox_fmon_cfg_ctrl vox_fmon_cfg_ctrl_chk #(
-    .WINDOW      (WINDOW),
-    .LOW_LIMIT   (LOW_LIMIT),
-    .HIGH_LIMIT  (HIGH_LIMIT),
-    .RESP_TIMEOUT(RESP_TIMEOUT),
-    .SYS_PER_REF (SYS_PER_REF)
+    .WINDOW         (WINDOW),
+    .LOW_LIMIT      (LOW_LIMIT),
+    .HIGH_LIMIT     (HIGH_LIMIT),
+    .RESP_TIMEOUT   (RESP_TIMEOUT),
+    .SYS_PER_REF    (SYS_PER_REF),
+    .SELFTEST_PERIOD(SELFTEST_PERIOD)
 ) u_cfg_ctrl_chk (
     .*,
     // The waiting word and its record rule live in the common front end.

@@ -1,5 +1,5 @@
 // Bound checker for the vox_fmon top level: minimum reset pulses of both
-// domains, the power-up reset order, fault_sys following fault, the s_cfg and m_evt stream rules,
+// domains, fault_sys following fault, the s_cfg and m_evt stream rules,
 // record types on m_evt and reset values.
 
 module vox_fmon_chk (
@@ -18,12 +18,6 @@ module vox_fmon_chk (
 );
 
   localparam int RST_MIN_CYCLES = 4;
-  // Power-up order: both bundles run from clk_sys to clk_ref through 2-flop
-  // synchronizers that are not reset; rst_ref drains them in 3 clk_ref
-  // edges, then the acknowledge needs 2 clk_sys edges to cross back before
-  // rst_sys may end.
-  localparam int DRAIN_REF_EDGES = 3;
-  localparam int DRAIN_SYS_EDGES = 2;
   // fault crosses through a 2-flop synchronizer: a level that clk_sys has
   // sampled unchanged at this many edges in a row, and at this one, has
   // reached fault_sys (one edge of margin for a sample taken at a
@@ -38,19 +32,6 @@ module vox_fmon_chk (
   logic rst_ref_prev = 1'b0;
   logic rst_sys_prev = 1'b0;
   logic fault_prev = 1'b0;
-  int unsigned powerup_ref_edges = 0;
-  int unsigned powerup_sys_edges = 0;
-  logic powerup_sys_released = 1'b0;
-
-  always @(posedge clk_ref)
-    if (powerup_ref_edges < DRAIN_REF_EDGES)
-      powerup_ref_edges <= rst_ref ? powerup_ref_edges + 1 : 0;
-
-  always @(posedge clk_sys) begin
-    if (!rst_sys) powerup_sys_released <= 1'b1;
-    else if (powerup_ref_edges >= DRAIN_REF_EDGES && powerup_sys_edges < DRAIN_SYS_EDGES)
-      powerup_sys_edges <= powerup_sys_edges + 1;
-  end
 
   always @(posedge clk_ref) begin
     rst_ref_prev <= rst_ref;
@@ -83,18 +64,6 @@ module vox_fmon_chk (
         "vox_fmon: rst_sys held %0d clk_sys cycles, at least %0d required",
         rst_sys_run,
         RST_MIN_CYCLES
-    );
-
-  a_powerup_reset_order :
-  assert property (@(posedge clk_sys)
-      !powerup_sys_released && !rst_sys |-> powerup_sys_edges >= DRAIN_SYS_EDGES)
-  else
-    $error(
-        "vox_fmon: rst_sys ended at power-up after %0d clk_ref edges in rst_ref and then %0d clk_sys edges, at least %0d and %0d required",
-        powerup_ref_edges,
-        powerup_sys_edges,
-        DRAIN_REF_EDGES,
-        DRAIN_SYS_EDGES
     );
 
   a_fault_sys_follows :

@@ -2,14 +2,16 @@
 // RUN, fault set by rst_ref or a verdict and lowered only by an accepted
 // CLEAR, judged counts only after an answered window,
 // a LOSS exactly RESP_TIMEOUT edges after its boundary, the active set
-// changed only whole at a boundary, and the records written into the FIFO.
+// changed only whole at a boundary, the self-test rule, the periodic
+// self-test and its count, and the records written into the FIFO.
 
 module vox_fmon_verdict_chk #(
     parameter int WINDOW = 250,
     parameter int LOW_LIMIT = 3800,
     parameter int HIGH_LIMIT = 4200,
     parameter int RESP_TIMEOUT = 16,
-    parameter int SYS_PER_REF = 16
+    parameter int SYS_PER_REF = 16,
+    parameter int SELFTEST_PERIOD = 0
 ) (
     input logic        clk_ref,
     input logic        rst_ref,
@@ -18,12 +20,13 @@ module vox_fmon_verdict_chk #(
     input logic [22:0] s_count_data,
     input logic        s_cmd_valid,
     input logic        s_cmd_ready,
-    input logic [57:0] s_cmd_data,
+    input logic [73:0] s_cmd_data,
     input logic        wr_full,
     input logic [ 1:0] window_index,
     input logic        fault,
     input logic        in_range,
     input logic        settings_stale,
+    input logic [ 7:0] selftest_count,
     input logic        m_wr_valid,
     input logic [31:0] m_wr_data,
     input logic [ 2:0] state_reg,
@@ -45,7 +48,15 @@ module vox_fmon_verdict_chk #(
     input logic [15:0] active_window_reg,
     input logic [19:0] judged_low_reg,
     input logic [19:0] judged_high_reg,
-    input logic [15:0] window_count_reg
+    input logic [15:0] window_count_reg,
+    input logic [15:0] active_period_reg,
+    input logic [15:0] period_count_reg,
+    input logic        armed_reg,
+    input logic        judged_below_reg,
+    input logic        judged_above_reg,
+    input logic [19:0] count_reg,
+    input logic        count_below,
+    input logic        count_above
 );
 
   `include "vox_fmon_defs.vh"
@@ -61,12 +72,16 @@ module vox_fmon_verdict_chk #(
     else if (since_boundary < 32'hFFFF_FFFF) since_boundary <= since_boundary + 1;
   end
 
-  wire [ 3:0] wr_type = m_wr_data[EVT_TYPE_MSB:EVT_TYPE_LSB];
-  wire [ 6:0] wr_tag = m_wr_data[EVT_TAG_MSB:EVT_TAG_LSB];
+  wire [3:0] wr_type = m_wr_data[EVT_TYPE_MSB:EVT_TYPE_LSB];
+  wire [6:0] wr_tag = m_wr_data[EVT_TAG_MSB:EVT_TAG_LSB];
   wire [19:0] wr_value = m_wr_data[EVT_VALUE_MSB:EVT_VALUE_LSB];
   wire [19:0] cmd_low = s_cmd_data[CMD_LOW_LSB+:20];
   wire [19:0] cmd_high = s_cmd_data[CMD_HIGH_LSB+:20];
   wire [15:0] cmd_window = s_cmd_data[CMD_WINDOW_LSB+:16];
+  wire [15:0] cmd_period = s_cmd_data[CMD_PERIOD_LSB+:16];
+  wire in_judge = (state_reg == VERDICT_JUDGE);
+  wire in_selftest = (state_reg == VERDICT_SELFTEST);
+  wire periodic_due = active_period_reg != 0 && period_count_reg >= active_period_reg - 16'd1;
 
   // ------------------------------------------------------------ FSM
   a_state_legal :
@@ -158,6 +173,8 @@ module vox_fmon_verdict_chk #(
 
   a_reset_set :
   assert property (@(posedge clk_ref) rst_ref |=>
+      int'(active_period_reg) == SELFTEST_PERIOD && period_count_reg == 0 &&
+      selftest_count == 0 && !armed_reg &&
       int'(active_low_reg) == LOW_LIMIT && int'(active_high_reg) == HIGH_LIMIT &&
       int'(active_window_reg) == WINDOW && int'(judged_low_reg) == LOW_LIMIT &&
       int'(judged_high_reg) == HIGH_LIMIT && int'(window_count_reg) == WINDOW - 1 &&
@@ -177,6 +194,8 @@ module vox_fmon_verdict_chk #(
       cmd_high
   ) && active_window_reg == $past(
       cmd_window
+  ) && active_period_reg == $past(
+      cmd_period
   ) && !settings_stale)
   else $error("verdict: settings not taken whole");
 
@@ -214,6 +233,88 @@ module vox_fmon_verdict_chk #(
   assert property (@(posedge clk_ref) s_cmd_ready |-> state_reg == VERDICT_RUN)
   else $error("verdict: command taken outside RUN");
 
+  // ------------------------------------------------------------ self-test
+  // The fail bit is the expected-value rule: each swapped compare against
+  // the value worked out from equality with the judged limits and the
+  // window's own judgement.
+  wire expect_below = !(count_reg == judged_high_reg || judged_above_reg);
+  wire expect_above = !(count_reg == judged_low_reg || judged_below_reg);
+
+  a_selftest_rule :
+  assert property (@(posedge clk_ref) disable iff (rst_ref) in_selftest |->
+      m_wr_valid == !wr_full && wr_type == EVT_SELFTEST &&
+      wr_tag[SELFTEST_FAIL_BIT] == (count_below != expect_below || count_above != expect_above) &&
+      wr_tag[SELFTEST_BELOW_BIT] == count_below && wr_tag[SELFTEST_ABOVE_BIT] == count_above)
+  else $error("verdict: SELFTEST record %h against the expected-value rule", m_wr_data);
+
+  // Healthy comparators never fail a self-test, a count on a limit included.
+  a_selftest_healthy_passes :
+  assert property (@(posedge clk_ref) disable iff (rst_ref)
+      in_selftest && count_below == (count_reg < judged_high_reg) &&
+      count_above == (count_reg > judged_low_reg) && judged_below_reg == (count_reg < judged_low_reg) &&
+      judged_above_reg == (count_reg > judged_high_reg) |-> !fault_set)
+  else $error("verdict: self-test of count %0d failed with healthy comparators", count_reg);
+
+  // A stuck-low comparator fails the self-test of any count strictly inside.
+  a_selftest_inside_needs_both :
+  assert property (@(posedge clk_ref) disable iff (rst_ref)
+      in_selftest && count_reg > judged_low_reg && count_reg < judged_high_reg &&
+      !judged_below_reg && !judged_above_reg && !(count_below && count_above) |-> fault_set)
+  else
+    $error(
+        "verdict: self-test of count %0d inside the limits passed with a false compare", count_reg
+    );
+
+  a_selftest_when_armed_or_due :
+  assert property (@(posedge clk_ref) disable iff (rst_ref)
+      in_judge |=> (state_reg == VERDICT_SELFTEST) == $past(
+      armed_reg || periodic_due
+  ))
+  else
+    $error(
+        "verdict: self-test run %0b, armed or due %0b",
+        in_selftest,
+        $past(
+            armed_reg || periodic_due
+        )
+    );
+
+  a_period_count :
+  assert property (@(posedge clk_ref) disable iff (rst_ref) in_judge |=> period_count_reg == ($past(
+      armed_reg || periodic_due
+  ) ? 16'd0 : $past(
+      active_period_reg
+  ) == 0 ? $past(
+      period_count_reg
+  ) : $past(
+      period_count_reg
+  ) + 16'd1))
+  else $error("verdict: period count %0d after JUDGE", period_count_reg);
+
+  a_period_count_only_in_judge :
+  assert property (@(posedge clk_ref) disable iff (rst_ref || rst_prev) !$past(
+      in_judge
+  ) |-> $stable(
+      period_count_reg
+  ))
+  else $error("verdict: period count changed outside JUDGE");
+
+  // One Gray step per self-test, none otherwise.
+  a_selftest_count_steps :
+  assert property (@(posedge clk_ref) disable iff (rst_ref || rst_prev) $past(
+      in_selftest
+  ) ? $countones(
+      selftest_count ^ $past(selftest_count)
+  ) == 1 : $stable(
+      selftest_count
+  ))
+  else $error("verdict: self-test count %h -> %h", $past(selftest_count), selftest_count);
+
+  // Commands are taken in RUN only, so nothing re-arms in the same cycle.
+  a_selftest_disarms :
+  assert property (@(posedge clk_ref) disable iff (rst_ref) in_selftest |=> !armed_reg)
+  else $error("verdict: self-test armed after it ran");
+
   // ------------------------------------------------------------ records
   a_no_write_when_full :
   assert property (@(posedge clk_ref) m_wr_valid |-> !wr_full && !rst_ref)
@@ -247,9 +348,10 @@ module vox_fmon_verdict_chk #(
 endmodule
 
 bind vox_fmon_verdict vox_fmon_verdict_chk #(
-    .WINDOW      (WINDOW),
-    .LOW_LIMIT   (LOW_LIMIT),
-    .HIGH_LIMIT  (HIGH_LIMIT),
-    .RESP_TIMEOUT(RESP_TIMEOUT),
-    .SYS_PER_REF (SYS_PER_REF)
+    .WINDOW         (WINDOW),
+    .LOW_LIMIT      (LOW_LIMIT),
+    .HIGH_LIMIT     (HIGH_LIMIT),
+    .RESP_TIMEOUT   (RESP_TIMEOUT),
+    .SYS_PER_REF    (SYS_PER_REF),
+    .SELFTEST_PERIOD(SELFTEST_PERIOD)
 ) u_verdict_chk (.*);
