@@ -1,8 +1,12 @@
 // Event scoreboard for m_evt, from doc/spec.rst (Events, lost rule): the
 // records of each source arrive in birth order; one may be missing only where
 // the next delivered record of its source carries lost = 1, or where rst_sys
-// may have cleared it; config records are never lost. An expected record may
-// leave its value to a window (RecordMatch).
+// may have cleared it; config records are never lost. A record known to be
+// refused at its birth (a TCK event while the event FIFO's write side is in
+// reset) is never delivered and must be reported by lost = 1 on the next
+// record of its source, unless trst_n, seen at a tck edge in that reset,
+// clears the report. An expected record may leave its value to a window
+// (RecordMatch).
 #pragma once
 #include <algorithm>
 #include <cstdint>
@@ -23,12 +27,24 @@ namespace vox {
 class LostRuleSequence {
  public:
   // optional: the record may vanish without a lost flag (rst_sys may clear
-  // it, or the FIFO's write side may still be in reset when it is born).
+  // it, or it is born before the power-up reset ends).
   void expect(const RecordMatch& match, bool optional = false) {
     RecordMatch bare = match;
     bare.record &= ~kLostBit;
-    entries_.push_back({bare, optional});
+    entries_.push_back({bare, optional, false});
     ++expected_;
+  }
+
+  // A record refused at its birth: it is never delivered, and the next
+  // delivered record of the source must carry lost = 1 (unless its report
+  // is cleared first: clear_refused(), or reset_pending() for a record
+  // refused by a full FIFO before rst_sys).
+  void expect_refused(const RecordMatch& match) {
+    RecordMatch bare = match;
+    bare.record &= ~kLostBit;
+    entries_.push_back({bare, false, true});
+    ++expected_;
+    ++refused_;
   }
 
   // rst_sys clears the source's slots, registers and lost flag: whatever is
@@ -39,6 +55,12 @@ class LostRuleSequence {
 
   void mark_last_optional() {
     if (!entries_.empty()) entries_.back().optional = true;
+  }
+
+  // The report of refused records is cleared: they may vanish silently.
+  void clear_refused() {
+    for (auto& entry : entries_)
+      if (entry.refused) entry.optional = true;
   }
 
   // A delivered record; returns an empty string or an error text. lost_legal
@@ -59,15 +81,18 @@ class LostRuleSequence {
     for (uint64_t pos : positions_) {
       if (!lost) {
         // No gap, or a gap of records that may vanish silently.
+        // A refused record is never delivered and never passed silently.
         for (uint64_t at = pos; at < end; ++at) {
           const Entry& entry = entries_[at - base_];
-          if (entry.match.matches(bare)) next.insert(at + 1);
+          if (!entry.refused && entry.match.matches(bare)) next.insert(at + 1);
           if (!entry.optional) break;
         }
       } else {
         // At least one record of the source is missing right before it.
-        for (uint64_t at = pos + 1; at < end; ++at)
-          if (entries_[at - base_].match.matches(bare)) next.insert(at + 1);
+        for (uint64_t at = pos + 1; at < end; ++at) {
+          const Entry& entry = entries_[at - base_];
+          if (!entry.refused && entry.match.matches(bare)) next.insert(at + 1);
+        }
       }
     }
     if (next.empty()) {
@@ -91,13 +116,30 @@ class LostRuleSequence {
   }
 
   // Expected records not yet delivered that may not vanish silently, in the
-  // reading that leaves the fewest.
+  // reading that leaves the fewest. A refused record waits for the source's
+  // next record, not for a delivery, so it is not counted.
   size_t pending_mandatory() const {
     size_t best = SIZE_MAX;
     for (uint64_t pos : positions_) {
       size_t count = 0;
-      for (uint64_t at = pos; at < base_ + entries_.size(); ++at)
-        if (!entries_[at - base_].optional) ++count;
+      for (uint64_t at = pos; at < base_ + entries_.size(); ++at) {
+        const Entry& entry = entries_[at - base_];
+        if (!entry.optional && !entry.refused) ++count;
+      }
+      best = std::min(best, count);
+    }
+    return best;
+  }
+  // Refused records that no delivered record has reported yet, in the
+  // reading that leaves the fewest.
+  size_t pending_refused() const {
+    size_t best = SIZE_MAX;
+    for (uint64_t pos : positions_) {
+      size_t count = 0;
+      for (uint64_t at = pos; at < base_ + entries_.size(); ++at) {
+        const Entry& entry = entries_[at - base_];
+        if (!entry.optional && entry.refused) ++count;
+      }
       best = std::min(best, count);
     }
     return best;
@@ -117,7 +159,9 @@ class LostRuleSequence {
     const Entry& entry = entries_[pos - base_];
     char text[192];
     snprintf(text, sizeof text, "%s%s (+%llu more, %zu reading%s)",
-             entry.match.describe().c_str(), entry.optional ? " optional" : "", static_cast<unsigned long long>(end - pos - 1),
+             entry.match.describe().c_str(),
+             entry.refused ? (entry.optional ? " refused, optional" : " refused (lost = 1 next)")
+                           : (entry.optional ? " optional" : ""), static_cast<unsigned long long>(end - pos - 1),
              positions_.size(), positions_.size() == 1 ? "" : "s");
     return text;
   }
@@ -125,11 +169,14 @@ class LostRuleSequence {
   uint64_t expected() const { return expected_; }
   uint64_t received() const { return received_; }
   uint64_t lost_seen() const { return lost_seen_; }
+  uint64_t refused() const { return refused_; }
 
  private:
   struct Entry {
     RecordMatch match;
     bool optional;
+    // Refused at its birth: never delivered, reported by lost = 1.
+    bool refused;
   };
 
   // entries_[0] is expected record number base_; a reading is the number of
@@ -140,6 +187,7 @@ class LostRuleSequence {
   uint64_t expected_ = 0;
   uint64_t received_ = 0;
   uint64_t lost_seen_ = 0;
+  uint64_t refused_ = 0;
 };
 
 // The three sources of the lost rule: TCK records, guard records and config
@@ -151,11 +199,17 @@ class Scoreboard {
     if (source != kSrcNone) sources_[source].expect(match, optional);
   }
 
+  void expect_refused(const RecordMatch& match) {
+    const RecordSource source = record_source(match.record);
+    if (source != kSrcNone) sources_[source].expect_refused(match);
+  }
+
   void reset_pending() {
     for (auto& source : sources_) source.reset_pending();
   }
 
   void mark_last_optional(RecordSource source) { sources_[source].mark_last_optional(); }
+  void clear_refused(RecordSource source) { sources_[source].clear_refused(); }
 
   // A delivered record; returns an empty string or an error text.
   std::string receive(uint32_t record) {
@@ -173,6 +227,7 @@ class Scoreboard {
   }
   size_t pending(RecordSource source) const { return sources_[source].pending(); }
   bool complete(RecordSource source) const { return sources_[source].complete(); }
+  size_t pending_refused(RecordSource source) const { return sources_[source].pending_refused(); }
   std::string describe_front(RecordSource source) const {
     return sources_[source].describe_next();
   }

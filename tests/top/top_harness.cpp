@@ -46,7 +46,7 @@ constexpr int kReleaseHoldCycles = 6;
 constexpr int kSettleEdges = 4;
 // The FIFO write side leaves reset on the second tck rising edge after the
 // registered rst_sys falls (spec, Events): records born before the third are
-// never written.
+// refused.
 constexpr uint64_t kWrResetRises = 3;
 // s_cfg_ready must be high from this many edges after rst_sys release on,
 // when no config record waits.
@@ -244,9 +244,11 @@ bool Harness::sim_error() const {
   return context_->gotError() || context_->errorCount() > 0 || context_->gotFinish();
 }
 
-bool Harness::wr_rst_window() const {
-  return rst_request_ || dut_->rst_sys || rst_sampled_prev_ ||
-         tck_rises_since_release_ < kWrResetRises;
+// The event FIFO's write side is in reset from the clk_sys edge that samples
+// rst_sys high to the second tck rising edge after the edge that samples it
+// low, that edge included.
+bool Harness::wr_rst_certain() const {
+  return rst_sampled_prev_ || tck_rises_since_release_ < kWrResetRises;
 }
 
 // ---------------------------------------------------------------- event loop
@@ -413,6 +415,7 @@ void Harness::post_edge(bool rst_sampled, bool cfg_handshake, uint32_t cfg_word,
   if (rst_sampled_prev_ && !rst_sampled) {
     rst_release_cycle_ = cycle_;
     tck_rises_since_release_ = 0;
+    wr_side_started_ = true;
   }
   rst_sampled_prev_ = rst_sampled;
 }
@@ -508,14 +511,34 @@ void Harness::tck_rise() {
   tdo_log_.push_back(dut_->tdo);
   std::vector<uint32_t> records;
   const bool activity_before = tck_model_.activity;
+  // evt_src's trst flag as this edge sees it: trst_n low since the last rise.
+  const bool trst_seen = tck_model_.trst_flag;
   tck_model_.rise(current_bit_.tms, current_bit_.tdi, core_o_vec_, core_oe_vec_, pad_i_vec_,
                   dut_->guard_tripped, &records);
   if (tck_model_.activity != activity_before) guard_model_.activity(now_);
   ++tck_rises_since_release_;
-  // From rst_sys until the write side leaves reset, records are not written,
-  // or are written into a FIFO that the reset then clears: none may arrive.
-  if (!wr_rst_window())
-    for (uint32_t record : records) scoreboard_.expect(record);
+  // Lost rule (spec, Events): a TCK event while the event FIFO's write side
+  // is in reset is refused (wr_full reads 1) and the next TCK record written
+  // carries lost = 1. An edge in that reset that sees trst_n asserted since
+  // the previous edge resets the whole event path: it clears the report of
+  // every word refused so far, and its own event (the entry trst_n made) is
+  // not reported. An event after rst_sys rose but before an edge sampled it
+  // is written into a FIFO that the reset then clears (reset_pending()
+  // makes it optional). Before the power-up reset is first released, the
+  // two-state simulation may not yet have set the write side's reset (see
+  // start()), so an event there may or may not be refused: optional.
+  const bool in_wr_reset = wr_side_started_ && wr_rst_certain();
+  if (in_wr_reset && trst_seen) scoreboard_.clear_refused(kSrcTck);
+  for (uint32_t record : records) {
+    if (!wr_side_started_ || (in_wr_reset && trst_seen)) {
+      scoreboard_.expect(record, true);
+    } else if (in_wr_reset) {
+      scoreboard_.expect_refused(record);
+      ++tck_refused_;
+    } else {
+      scoreboard_.expect(record);
+    }
+  }
   dut_->tck = 1;
   eval(false);
   track_tck_levels();

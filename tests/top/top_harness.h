@@ -145,6 +145,8 @@ class Harness {
   void allow_early_trips(bool allow) { guard_model_.allow_early_trips(allow); }
   const GuardRecordSlots& guard_slots() const { return guard_slots_; }
   Scoreboard& scoreboard() { return scoreboard_; }
+  // TCK records the model saw refused by the event FIFO's write-side reset.
+  uint64_t tck_refused() const { return tck_refused_; }
   const VoxParams& params() const { return params_; }
   // Delivered records since the last call.
   std::vector<uint32_t> take_delivered();
@@ -215,7 +217,7 @@ class Harness {
   void drive_inputs();
   uint64_t tck_half(bool high);
   uint64_t avoid_clk_edge(uint64_t time) const;
-  bool wr_rst_window() const;
+  bool wr_rst_certain() const;
   bool sim_error() const;
   std::string where() const;
 
@@ -287,6 +289,9 @@ class Harness {
   uint64_t rst_release_cycle_ = 0;
   uint64_t tck_rises_since_release_ = 0;
   bool any_reset_seen_ = false;
+  // The power-up reset has been released once.
+  bool wr_side_started_ = false;
+  uint64_t tck_refused_ = 0;
 
   // Config driver and pipeline.
   std::deque<uint32_t> cfg_queue_;

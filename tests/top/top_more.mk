@@ -35,3 +35,10 @@ $(foreach t,$(TOP_MORE_NAMES),$(eval $(call TOP_BINARY_SET,$(TOP_MORE_P2_BUILD)/
 $(eval $(call TOP_RUN_RULES,top-config-p2,$(TOP_MORE_P2_BUILD)/test_config,$(TOP_MORE_P2_BUILD)/logs/config,$(TOP_MORE_TIMEOUT),$(TOP_MORE_SEEDS),$(TOP_MORE_CONFIG_ARGS)))
 $(eval $(call TOP_RUN_RULES,top-events-p2,$(TOP_MORE_P2_BUILD)/test_events,$(TOP_MORE_P2_BUILD)/logs/events,$(TOP_MORE_TIMEOUT),$(TOP_MORE_SEEDS),$(TOP_MORE_EVENTS_ARGS)))
 $(eval $(call TOP_RUN_RULES,top-soak-p2,$(TOP_MORE_P2_BUILD)/test_soak,$(TOP_MORE_P2_BUILD)/logs/soak,$(TOP_MORE_TIMEOUT),$(TOP_MORE_SOAK_SEEDS),$(TOP_MORE_P2_SOAK_ARGS)))
+
+# The lost rule across an rst_sys taken with tck stopped (TCK events while
+# the event FIFO's write side is in reset), at both parameter sets.
+$(eval $(call TOP_BINARY,$(TOP_MORE_BUILD)/test_events_reset,tests/top/test_events_reset.cpp))
+$(eval $(call TOP_BINARY_SET,$(TOP_MORE_P2_BUILD)/test_events_reset,tests/top/test_events_reset.cpp,p2))
+$(eval $(call TOP_RUN_RULES,top-events-reset,$(TOP_MORE_BUILD)/test_events_reset,$(TOP_MORE_BUILD)/logs/events_reset,$(TOP_MORE_TIMEOUT),$(TOP_MORE_SEEDS),$(TOP_MORE_EVENTS_ARGS)))
+$(eval $(call TOP_RUN_RULES,top-events-reset-p2,$(TOP_MORE_P2_BUILD)/test_events_reset,$(TOP_MORE_P2_BUILD)/logs/events_reset,$(TOP_MORE_TIMEOUT),$(TOP_MORE_SEEDS),$(TOP_MORE_EVENTS_ARGS)))

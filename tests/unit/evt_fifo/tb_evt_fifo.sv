@@ -4,7 +4,9 @@
 // independent clocks (tck from 10 times faster than clk_sys to 1000 times
 // slower, random phase, jitter and pauses), a scoreboard checks order, loss
 // and invention, full/empty timing is bounded by the pointer synchronizers,
-// and each record read from vox_scan_evt_fifo is the one built from its word.
+// wr_full reads 1 while the write side is in reset, so that a producer that
+// looks only at wr_full never loses a write silently, and each record read
+// from vox_scan_evt_fifo is the one built from its word.
 
 // Random delays are computed at run time and are never zero.
 /* verilator lint_off ZERODLY */
@@ -73,8 +75,12 @@ module tb_evt_fifo #(
   wire wr_full;
   wire m_rd_valid;
   wire [RD_WIDTH-1:0] m_rd_data;
-  // evt_src's promise: no write while full or while the write side is in reset.
-  wire s_wr_valid = (want_write && !wr_full && !wr_rst) || force_write;
+  // The producer looks only at wr_full (doc/vox_common.rst): wr_full reads 1
+  // while the write side is in reset, so a write there is refused like one
+  // into a full FIFO. The scoreboard below counts a write as accepted only
+  // with wr_full and wr_rst low, and fails a write the producer thinks taken
+  // while wr_rst is high.
+  wire s_wr_valid = (want_write && !wr_full) || force_write;
 
   generate
     if (SCAN_FIFO) begin : g_scan_fifo
@@ -213,6 +219,10 @@ module tb_evt_fifo #(
   bit started = 0;
   bit powerup_reset = 1;
   int n_powerup_wr_rst_late = 0;
+  // Writes wanted at a tck edge with the write side in reset (refused).
+  int n_rst_refused = 0;
+  int n_rst_refused_directed = 0;
+  bit directed_rst_window = 0;
   bit prev_stall = 0;
   logic [RD_WIDTH-1:0] prev_data = '0;
   bit prev_clk_rst = 0;
@@ -235,6 +245,15 @@ module tb_evt_fifo #(
                "wr_rst still asserted %0d tck edges after rst_sys released", tck_edges_since_release
                ));
         if (!wr_rst) wr_rst_expect_release = 0;
+      end
+      if (wr_rst) begin
+        if (!wr_full) fail("wr_full = 0 at a tck edge while the write side is in reset");
+        if (want_write) begin
+          n_rst_refused++;
+          if (directed_rst_window) n_rst_refused_directed++;
+        end
+        if (s_wr_valid && !wr_full && !force_write)
+          fail("a write went in while the write side is in reset: lost without a word");
       end
       if (!wr_rst) begin
         if (writes - reads == FIFO_DEPTH && !wr_full)
@@ -278,6 +297,8 @@ module tb_evt_fifo #(
       $fatal(1, "FAIL watchdog: %0d clk_sys cycles without finishing", clk_edges);
     for (int idx = SYNC_EDGES; idx > 0; idx--) writes_at_clk[idx] = writes_at_clk[idx-1];
     writes_at_clk[0] = writes;
+    if (started && wr_rst && !wr_full)
+      fail("wr_full = 0 at a clk_sys edge while the write side is in reset");
     if (rst_sys) begin
       // From random initial state the registered rst_sys can power up at 1;
       // a two-state simulator then sees no rising edge on it, and the
@@ -457,7 +478,9 @@ module tb_evt_fifo #(
     wait_drained();
 
     // Reset while tck is stopped: the write side asserts at once and
-    // releases when tck resumes.
+    // releases when tck resumes. A producer that wants to write at every
+    // edge meanwhile sees wr_full high at the first edges (refused, so it
+    // knows) and its writes go in once the write side is out of reset.
     directed_write(WIDTH'(32'h1234_5678));
     @(negedge tck);
     tck_pause = 200 * 2 * CLK_HALF;
@@ -465,8 +488,18 @@ module tb_evt_fifo #(
     pulse_rst_sys(6);
     clk_cycles(5);
     if (!wr_rst) fail("wr_rst released with tck stopped");
+    if (!wr_full) fail("wr_full = 0 with tck stopped and the write side in reset");
+    directed_rst_window = 1;
+    directed_want = 1'b1;
+    directed_data = WIDTH'(32'h00C0_FFEE);
     wait (tck_pause == 0);
-    tck_cycles(WR_RST_RELEASE_EDGES + 1);
+    @(negedge wr_rst);
+    @(negedge tck);
+    directed_want = 1'b0;
+    directed_rst_window = 0;
+    if (n_rst_refused_directed == 0)
+      fail("no write was attempted while the write side was in reset");
+    tck_cycles(2);
     directed_write(WIDTH'(32'h8765_4321));
     wait_drained();
   endtask
@@ -624,8 +657,10 @@ module tb_evt_fifo #(
           n_class_resets[kind] == 0)
         fail($sformatf("%s: not every situation reached", class_name(kind)));
     end
+    $display("COVER writes refused while the write side was in reset=%0d (directed %0d)",
+             n_rst_refused, n_rst_refused_directed);
     if (n_writes_total < 2000 || n_full_seen < 100 || n_full_attempts != 1 || n_resets < 5 ||
-        n_resets_nonempty < 1)
+        n_resets_nonempty < 1 || n_rst_refused < 10)
       fail("stimulus did not reach every situation often enough");
     if (SCAN_FIFO) begin
       $display(
