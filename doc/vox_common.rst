@@ -208,7 +208,7 @@ With ``COMMIT_ACK = 1`` a COMMIT that passes every check pulses
 ``commit_ack_ready``. ``commit_ack_ready = not record_valid``: at that edge
 the commit count increments and COMMIT with tag 0 and the new count enters
 the record register, before any word's record (a word that makes a record
-waits one more edge). The block keeps one commit in flight at a time (its
+waits until the record register is free again). The block keeps one commit in flight at a time (its
 ``word_hold`` holds the next COMMIT), so every acknowledge stands for one
 applied COMMIT. With ``COMMIT_ACK = 0``, ``commit_ack_valid`` is ignored and
 ``commit_ack_ready`` is 0.
