@@ -601,8 +601,9 @@ type  name        source     tag           value
   clears the words the FIFO holds and the lost flag of words a full FIFO
   refused before it; the flag of words refused during the reset is cleared
   only by the next record written, or by a tck edge that finds trst_n
-  asserted since the previous edge while the write side is still in reset:
-  trst_n and rst_sys together reset the whole event path. That is the
+  asserted since the previous edge while the write side is in reset (this
+  reset or a later one, if no record was written in between): trst_n and
+  rst_sys together reset the whole event path. That is the
   power-up reset (both asserted, see `Integration requirements`_), so the
   power-up TAP reset makes no record and sets no lost flag.
 * **Lost rule.** lost = 1 on a record means that one or more records of the
@@ -615,9 +616,10 @@ type  name        source     tag           value
   are not drops: rst_sys resets the event path and the software that asserts
   it knows; a TCK event while rst_sys holds the write side in reset is a
   drop. The one reset that clears the report of such drops is trst_n seen
-  at a tck edge during that same write-side reset (both resets together, as
-  at power-up: the flops that would hold the report have no other defined
-  starting value).
+  at a tck edge during a write-side reset, that one or a later one before
+  the next record is written (both resets together, as at power-up: the
+  flop that holds the report has no other defined starting value, and a
+  power-up trst_n cannot be told from a later one).
 * evt_arb: fixed priority guard > FIFO > config into a registered
   ``m_evt_valid``/``m_evt_data`` that holds while ``m_evt_ready`` is low; one
   record a cycle when the sink is always ready.

@@ -1,7 +1,8 @@
-// Unit test of vox_scan_evt_arb against the specification's Events (m_evt)
-// section: a cycle model of the fixed-priority output register, a scoreboard
-// for loss, duplication and per-source order, directed and random traffic
-// with rst_sys in operation, and the one-record-a-cycle figure.
+// Unit test of the common vox_evt_arb in vox_scan's port mapping (N_IN 3:
+// guard, FIFO, config) against the specification's Events (m_evt) section: a
+// cycle model of the fixed-priority output register, a scoreboard for loss,
+// duplication and per-source order, directed and random traffic with rst_sys
+// in operation, and the one-record-a-cycle figure.
 
 module tb_evt_arb;
 
@@ -490,9 +491,9 @@ module tb_evt_arb;
       fail("withdraw case: FIFO record not offered");
     withdraw_req[SRC_FIFO] = 1;
     @(negedge clk_sys);
-    $assertoff(0, tb_evt_arb.u_dut.u_evt_arb_chk.a_fifo_valid_held);
+    $assertoff(0, tb_evt_arb.u_dut.u_evt_arb_chk.g_input[SRC_FIFO].a_s_valid_held);
     @(negedge clk_sys);
-    $asserton(0, tb_evt_arb.u_dut.u_evt_arb_chk.a_fifo_valid_held);
+    $asserton(0, tb_evt_arb.u_dut.u_evt_arb_chk.g_input[SRC_FIFO].a_s_valid_held);
     offer_q[SRC_FIFO].push_back(32'hB200_0000);
     cycles_wait(4);
     directed_ready = 1'b1;

@@ -35,7 +35,13 @@ module tb_evt_src;
   logic trst_n = 1'b1;
   logic tms = 1'b1;
   logic wr_rst = 1'b0;
-  logic wr_full = 1'b0;
+  // wr_full: the planned full level, registered on tck as the FIFO's
+  // pointer compare is, and 1 while the write side is in reset when
+  // full_in_reset is set, as the common FIFO reads; with it clear the write
+  // side's reset alone must refuse the word.
+  logic wr_full_q = 1'b0;
+  logic full_in_reset = 1'b1;
+  wire wr_full = wr_full_q | (wr_rst & full_in_reset);
   logic [3:0] tap_state = TAP_RESET;
   logic tap_tlr = 1'b1;
   // tap_ctrl's next-state decode: Test-Logic-Reset after this rising edge.
@@ -150,7 +156,15 @@ module tb_evt_src;
   //   and undefined until the first edge: tap_tlr as that edge sampled it,
   //   and the state it left the TAP in as the rule reads it (tap_tlr_next
   //   there, or Test-Logic-Reset if the trst flag was set there).
-  // - sticky lost flag, cleared by wr_rst and by a written record.
+  // - lost flags, each cleared by a written record:
+  //   ref_lost: records a full FIFO refused; wr_rst clears it.
+  //   ref_rst_lost: records refused while the write side is in reset, in
+  //   the current (or last) write-side reset; a tck edge that sees the trst
+  //   flag while the write side is still in that reset clears it, which also
+  //   gives it its first value at power-up (ref_rst_lost_known).
+  //   ref_old_rst_lost: the same, from an earlier write-side reset that no
+  //   record has reported yet; a written record clears it, and so does a
+  //   tck edge that sees the trst flag in a later write-side reset.
   logic ref_trst_flag = 1'b0;
   logic ref_prev_tlr = 1'b0;
   logic ref_prev_after = 1'b0;
@@ -158,10 +172,16 @@ module tb_evt_src;
   bit ref_prev_known = 0;
   logic ref_prev_wr_rst = 1'b0;
   logic ref_lost = 1'b0;
+  logic ref_rst_lost = 1'b0;
+  logic ref_old_rst_lost = 1'b0;
+  bit ref_rst_lost_known = 0;
 
   // Writes seen on each DUT's strobe, counted apart from the reference.
   int dut_writes[NUM_DUTS];
   int writes_mark[NUM_DUTS];
+  // Written words with the lost bit set, per DUT, for the directed cases.
+  int dut_lost_writes[NUM_DUTS];
+  int lost_writes_mark[NUM_DUTS];
 
   // Coverage of the situations the reference saw.
   int n_update_ir_written = 0;
@@ -169,7 +189,17 @@ module tb_evt_src;
   int n_trst_written = 0;
   int n_dropped_full = 0;
   int n_lost_written = 0;
-  int n_discarded_reset = 0;
+  int n_refused_reset = 0;
+  // Written records whose lost bit reports a refusal in the write-side
+  // reset, and those that report one from an earlier reset.
+  int n_lost_rst_written = 0;
+  int n_lost_old_rst_written = 0;
+  // Edges that see the trst flag in the write-side reset and so clear a
+  // pending report of refusals in it (or the refusal at that edge).
+  int n_rst_report_cleared = 0;
+  // Edges that see the trst flag in a write-side reset while refusals of an
+  // earlier reset are still unreported: that report is cleared too.
+  int n_old_report_kept = 0;
   int n_long_ir_values = 0;
   int n_trst_no_entry = 0;
   // trst_n entries in the cycle right after the edge that left TLR, outside
@@ -202,8 +232,10 @@ module tb_evt_src;
 
   initial begin
     for (int dut = 0; dut < NUM_DUTS; dut++) begin
-      dut_writes[dut]  = 0;
+      dut_writes[dut] = 0;
       writes_mark[dut] = 0;
+      dut_lost_writes[dut] = 0;
+      lost_writes_mark[dut] = 0;
     end
   end
 
@@ -219,8 +251,16 @@ module tb_evt_src;
     end
   end
 
+  // A new write-side reset: the refusals of the previous one, not yet
+  // reported, are no longer in "the same" reset. Before the first clear
+  // the flag holds the design's random initial value, which the power-up
+  // reset (both resets together) defines.
   always @(posedge wr_rst) begin
     ref_lost = 1'b0;
+    if (ref_rst_lost_known) begin
+      ref_old_rst_lost = ref_old_rst_lost | ref_rst_lost;
+      ref_rst_lost = 1'b0;
+    end
   end
 
   function automatic logic [19:0] ir_mask(input int dut);
@@ -258,6 +298,8 @@ module tb_evt_src;
     logic exp_write;
     logic exp_lost;
     logic lost_next;
+    logic rst_lost_next;
+    logic old_rst_lost_next;
     logic [WORD_WIDTH-1:0] exp_data;
 
     act_valid[0] = m_wr_valid_short;
@@ -271,7 +313,10 @@ module tb_evt_src;
     if (edges > WATCHDOG_EDGES) $fatal(1, "FAIL watchdog: %0d tck edges without finishing", edges);
 
     for (int dut = 0; dut < NUM_DUTS; dut++) begin
-      if (act_valid[dut] === 1'b1) dut_writes[dut]++;
+      if (act_valid[dut] === 1'b1) begin
+        dut_writes[dut]++;
+        if (act_data[dut][WORD_WIDTH-2] === 1'b1) dut_lost_writes[dut]++;
+      end
     end
 
     tlr_entry = ref_prev_known && tap_tlr && !(ref_prev_tlr && ref_prev_after);
@@ -324,19 +369,40 @@ module tb_evt_src;
       exp_value = ir_latch;
     end
 
+    // Lost rule: a full FIFO or the write side in reset refuses the
+    // record and the next written record carries lost; the one report
+    // cleared unwritten is that of refusals in a write-side reset, this one
+    // or an earlier one not yet reported, that an edge of a write-side reset
+    // sees trst_n at (this edge's refusal included).
     exp_write = 1'b0;
-    exp_lost  = ref_lost;
+    exp_lost = ref_lost || ref_rst_lost || ref_old_rst_lost;
     lost_next = ref_lost;
+    rst_lost_next = ref_rst_lost;
+    old_rst_lost_next = ref_old_rst_lost;
+    if (wr_rst && ref_trst_flag) begin
+      if (ref_rst_lost_known && (ref_rst_lost || event_now)) n_rst_report_cleared++;
+      if (ref_old_rst_lost) n_old_report_kept++;
+      rst_lost_next = 1'b0;
+      old_rst_lost_next = 1'b0;
+      ref_rst_lost_known = 1;
+    end
     if (event_now) begin
       if (wr_rst) begin
-        n_discarded_reset++;
+        n_refused_reset++;
+        if (!ref_trst_flag) rst_lost_next = 1'b1;
       end else if (wr_full) begin
         n_dropped_full++;
         lost_next = 1'b1;
       end else begin
+        if (!ref_rst_lost_known)
+          $fatal(1, "FAIL testbench: a record written before both resets defined the lost flag");
         exp_write = 1'b1;
         lost_next = 1'b0;
+        rst_lost_next = 1'b0;
+        old_rst_lost_next = 1'b0;
         if (exp_lost) n_lost_written++;
+        if (ref_rst_lost) n_lost_rst_written++;
+        if (ref_old_rst_lost) n_lost_old_rst_written++;
         if (exp_kind == KIND_UPDATE_IR) begin
           n_update_ir_written++;
           if (exp_value[19:IR_LEN_DEFAULT] != 0) n_long_ir_values++;
@@ -395,6 +461,8 @@ module tb_evt_src;
     ref_prev_wr_rst    = wr_rst;
     ref_trst_flag      = !trst_n;
     ref_lost           = wr_rst ? 1'b0 : lost_next;
+    ref_rst_lost       = rst_lost_next;
+    ref_old_rst_lost   = old_rst_lost_next;
   end
 
   // ------------------------------------------------------------- stimulus
@@ -407,7 +475,7 @@ module tb_evt_src;
     tms = tms_value;
     #(TCK_HALF);
     tck = 1'b1;
-    wr_full <= full_plan;
+    wr_full_q <= full_plan;
     if (wr_rst_release) begin
       wr_rst <= 1'b0;
       wr_rst_release = 0;
@@ -471,8 +539,11 @@ module tb_evt_src;
     trst_n = 1'b1;
   endtask
 
+  // The write side's reset, asserted between edges; wr_full reads 1 in it
+  // as the FIFO gives, or (bad input) follows the plan, at random.
   task automatic assert_wr_rst();
     #(1 + $urandom_range(TCK_HALF / 2));
+    full_in_reset = 1'($urandom_range(1));
     wr_rst = 1'b1;
   endtask
 
@@ -481,7 +552,26 @@ module tb_evt_src;
   endtask
 
   task automatic mark_writes();
-    for (int dut = 0; dut < NUM_DUTS; dut++) writes_mark[dut] = dut_writes[dut];
+    for (int dut = 0; dut < NUM_DUTS; dut++) begin
+      writes_mark[dut] = dut_writes[dut];
+      lost_writes_mark[dut] = dut_lost_writes[dut];
+    end
+  endtask
+
+  // Words with lost = 1 each DUT wrote since mark_writes.
+  task automatic expect_lost_writes(input string what, input int want);
+    for (int dut = 0; dut < NUM_DUTS; dut++) begin
+      if (dut_lost_writes[dut] - lost_writes_mark[dut] != want)
+        fail($sformatf(
+             "%s: %s wrote %0d records with lost = 1, expected %0d",
+             what,
+             dut_name(
+                 dut
+             ),
+             dut_lost_writes[dut] - lost_writes_mark[dut],
+             want
+             ));
+    end
   endtask
 
   // Records each DUT wrote since mark_writes, against the intended count.
@@ -533,7 +623,7 @@ module tb_evt_src;
       tms = 1'b0;
       #(TCK_HALF);
       tck = 1'b1;
-      wr_full <= full_plan;
+      wr_full_q <= full_plan;
     end
     #(TCK_HALF * (10 + $urandom_range(40)));
     trst_n = 1'b0;
@@ -594,13 +684,255 @@ module tb_evt_src;
     end
   endtask
 
+  // The lost rule for records refused while the FIFO's write side is in
+  // reset. Each case counts the words each DUT writes and those with lost
+  // set, as the specification gives them; the per-edge reference checks
+  // every word as well.
+  task automatic lost_in_reset_cases();
+    int before_refused;
+    int before_drop;
+    int before_rst_lost;
+    int before_old_rst_lost;
+    int before_cleared;
+    int before_kept;
+
+    // One record refused in the write-side reset: the next written record
+    // carries lost = 1, the one after it lost = 0.
+    before_refused  = n_refused_reset;
+    before_rst_lost = n_lost_rst_written;
+    goto_run_idle();
+    tck_cycle(1'b0);
+    mark_writes();
+    assert_wr_rst();
+    ir_scan(2, 0, 1'b0);  // refused
+    wr_rst_release = 1;
+    tck_cycle(1'b0);  // last edge in the reset
+    expect_writes("one record refused in wr_rst: records in the reset", 0);
+    ir_scan(2, 0, 1'b0);
+    expect_writes("one record refused in wr_rst: records after it", 1);
+    expect_lost_writes("one record refused in wr_rst: first record after it has lost", 1);
+    ir_scan(3, 1, 1'b0);
+    expect_writes("one record refused in wr_rst: records after it", 2);
+    expect_lost_writes("one record refused in wr_rst: records with lost", 1);
+    expect_count("one record refused in wr_rst: refused", n_refused_reset, before_refused + 1);
+    expect_count("one record refused in wr_rst: reported", n_lost_rst_written, before_rst_lost + 1);
+
+    // Several records refused in one reset (UPDATE_IR to Select-DR, a TMS
+    // entry, UPDATE_IR again): one record with lost = 1 reports them all.
+    before_refused  = n_refused_reset;
+    before_rst_lost = n_lost_rst_written;
+    tck_cycle(1'b0);
+    mark_writes();
+    assert_wr_rst();
+    ir_scan(4, 1, 1'b1);  // refused; to Select-DR
+    tck_cycle(1'b1);  // Select-IR
+    tck_cycle(1'b1);  // enters TLR
+    tck_cycle(1'b1);  // TMS entry refused
+    tck_cycle(1'b0);  // Run-Test/Idle
+    ir_scan(1, 0, 1'b0);  // refused
+    wr_rst_release = 1;
+    tck_cycle(1'b0);
+    ir_scan(2, 0, 1'b0);
+    ir_scan(2, 0, 1'b0);
+    expect_writes("several records refused in wr_rst: records after them", 2);
+    expect_lost_writes("several records refused in wr_rst: records with lost", 1);
+    expect_count("several records refused in wr_rst: refused", n_refused_reset, before_refused + 3);
+    expect_count("several records refused in wr_rst: reported", n_lost_rst_written,
+                 before_rst_lost + 1);
+
+    // A refusal, then a trst_n entry seen in the same reset: both resets
+    // together, the report is cleared; the next record has lost = 0.
+    before_refused = n_refused_reset;
+    before_cleared = n_rst_report_cleared;
+    tck_cycle(1'b0);
+    mark_writes();
+    assert_wr_rst();
+    ir_scan(2, 0, 1'b0);  // refused
+    trst_pulse();
+    tck_cycle(1'b1);  // trst_n entry in the reset: refused, report cleared
+    wr_rst_release = 1;
+    tck_cycle(1'b1);
+    tck_cycle(1'b0);  // leaves TLR
+    ir_scan(2, 0, 1'b0);
+    ir_scan(2, 0, 1'b0);
+    expect_writes("refusal then trst_n in wr_rst: records", 2);
+    expect_lost_writes("refusal then trst_n in wr_rst: records with lost", 0);
+    expect_count("refusal then trst_n in wr_rst: refused", n_refused_reset, before_refused + 2);
+    expect_count("refusal then trst_n in wr_rst: reports cleared", n_rst_report_cleared,
+                 before_cleared + 1);
+
+    // The same with trst_n pulsed while the TAP is already in TLR (no entry,
+    // no event at that edge) and then held low across two edges: an edge
+    // that sees trst_n asserted since the previous one clears the report.
+    before_refused = n_refused_reset;
+    before_cleared = n_rst_report_cleared;
+    tck_cycle(1'b0);
+    mark_writes();
+    assert_wr_rst();
+    ir_scan(3, 0, 1'b1);  // refused; to Select-DR
+    tck_cycle(1'b1);  // Select-IR
+    tck_cycle(1'b1);  // enters TLR
+    tck_cycle(1'b1);  // TMS entry refused
+    trst_pulse();
+    tck_cycle(1'b1);  // trst_n in TLR: report cleared
+    #(1 + $urandom_range(TCK_HALF / 2));
+    trst_n = 1'b0;
+    tms_bits(2, 1'b1);
+    #(1 + $urandom_range(TCK_HALF / 2));
+    trst_n = 1'b1;
+    wr_rst_release = 1;
+    tck_cycle(1'b1);
+    tck_cycle(1'b0);  // leaves TLR
+    ir_scan(2, 0, 1'b0);
+    expect_writes("refusals then trst_n in TLR in wr_rst: records", 1);
+    expect_lost_writes("refusals then trst_n in TLR in wr_rst: records with lost", 0);
+    expect_count("refusals then trst_n in TLR in wr_rst: refused", n_refused_reset,
+                 before_refused + 2);
+    expect_count("refusals then trst_n in TLR in wr_rst: reports cleared", n_rst_report_cleared,
+                 before_cleared + 1);
+
+    // trst_n seen first, then a refusal in the same reset: that refusal is
+    // after the clear, so it is reported.
+    before_refused  = n_refused_reset;
+    before_rst_lost = n_lost_rst_written;
+    tck_cycle(1'b0);
+    mark_writes();
+    assert_wr_rst();
+    trst_pulse();
+    tck_cycle(1'b0);  // trst_n entry refused, report cleared; leaves TLR
+    ir_scan(2, 0, 1'b0);  // refused
+    wr_rst_release = 1;
+    tck_cycle(1'b0);
+    ir_scan(2, 0, 1'b0);
+    ir_scan(2, 0, 1'b0);
+    expect_writes("trst_n then a refusal in wr_rst: records", 2);
+    expect_lost_writes("trst_n then a refusal in wr_rst: records with lost", 1);
+    expect_count("trst_n then a refusal in wr_rst: refused", n_refused_reset, before_refused + 2);
+    expect_count("trst_n then a refusal in wr_rst: reported", n_lost_rst_written,
+                 before_rst_lost + 1);
+
+    // A refusal, the reset ends, a full FIFO drops a record, then a record
+    // is written: lost = 1 once.
+    before_refused = n_refused_reset;
+    before_drop = n_dropped_full;
+    before_rst_lost = n_lost_rst_written;
+    tck_cycle(1'b0);
+    mark_writes();
+    assert_wr_rst();
+    ir_scan(2, 0, 1'b0);  // refused
+    wr_rst_release = 1;
+    full_plan = 1'b1;
+    tck_cycle(1'b0);  // last edge in the reset; wr_full rises after it
+    ir_scan(3, 0, 1'b0);  // dropped by the full FIFO
+    full_plan = 1'b0;
+    tck_cycle(1'b0);  // wr_full falls after this edge
+    ir_scan(2, 0, 1'b0);
+    ir_scan(2, 0, 1'b0);
+    expect_writes("refusal in wr_rst, then a full drop: records", 2);
+    expect_lost_writes("refusal in wr_rst, then a full drop: records with lost", 1);
+    expect_count("refusal in wr_rst, then a full drop: refused", n_refused_reset,
+                 before_refused + 1);
+    expect_count("refusal in wr_rst, then a full drop: dropped", n_dropped_full, before_drop + 1);
+    expect_count("refusal in wr_rst, then a full drop: reported", n_lost_rst_written,
+                 before_rst_lost + 1);
+
+    // A full drop, then a refusal in the reset: rst_sys clears the first
+    // report, the refusal sets the other; one record with lost = 1.
+    before_drop = n_dropped_full;
+    before_rst_lost = n_lost_rst_written;
+    full_plan = 1'b1;
+    tck_cycle(1'b0);
+    mark_writes();
+    ir_scan(2, 0, 1'b0);  // dropped
+    full_plan = 1'b0;
+    assert_wr_rst();
+    ir_scan(2, 0, 1'b0);  // refused
+    wr_rst_release = 1;
+    tck_cycle(1'b0);
+    ir_scan(2, 0, 1'b0);
+    ir_scan(2, 0, 1'b0);
+    expect_writes("full drop, then a refusal in wr_rst: records", 2);
+    expect_lost_writes("full drop, then a refusal in wr_rst: records with lost", 1);
+    expect_count("full drop, then a refusal in wr_rst: dropped", n_dropped_full, before_drop + 1);
+    expect_count("full drop, then a refusal in wr_rst: reported", n_lost_rst_written,
+                 before_rst_lost + 1);
+
+    // A full drop, a refusal in the reset and trst_n seen in it: both
+    // reports cleared, the next record has lost = 0.
+    before_cleared = n_rst_report_cleared;
+    full_plan = 1'b1;
+    tck_cycle(1'b0);
+    mark_writes();
+    ir_scan(2, 0, 1'b0);  // dropped
+    full_plan = 1'b0;
+    assert_wr_rst();
+    ir_scan(2, 0, 1'b0);  // refused
+    trst_pulse();
+    wr_rst_release = 1;
+    tck_cycle(1'b1);  // trst_n entry in the reset: refused, report cleared
+    tck_cycle(1'b0);  // leaves TLR
+    ir_scan(2, 0, 1'b0);
+    expect_writes("full drop, refusal and trst_n in wr_rst: records", 1);
+    expect_lost_writes("full drop, refusal and trst_n in wr_rst: records with lost", 0);
+    expect_count("full drop, refusal and trst_n in wr_rst: reports cleared", n_rst_report_cleared,
+                 before_cleared + 1);
+
+    // A refusal in one reset, then a second reset without trst_n and no
+    // event between them: the report carries through the second reset.
+    before_old_rst_lost = n_lost_old_rst_written;
+    tck_cycle(1'b0);
+    mark_writes();
+    assert_wr_rst();
+    ir_scan(2, 0, 1'b0);  // refused
+    wr_rst_release = 1;
+    tck_cycle(1'b0);
+    tms_bits(2, 1'b0);  // Run-Test/Idle, no event
+    assert_wr_rst();
+    tms_bits(2, 1'b0);
+    wr_rst_release = 1;
+    tck_cycle(1'b0);
+    ir_scan(2, 0, 1'b0);
+    ir_scan(2, 0, 1'b0);
+    expect_writes("refusal, then a second wr_rst: records", 2);
+    expect_lost_writes("refusal, then a second wr_rst: records with lost", 1);
+    expect_count("refusal, then a second wr_rst: reported from the earlier reset",
+                 n_lost_old_rst_written, before_old_rst_lost + 1);
+
+    // A refusal in one reset, then a second reset in which an edge sees
+    // trst_n, no record between them: the trst_n edge clears the report of
+    // the earlier refusal too (a power-up trst_n cannot be told from it).
+    before_old_rst_lost = n_lost_old_rst_written;
+    before_kept = n_old_report_kept;
+    tck_cycle(1'b0);
+    mark_writes();
+    assert_wr_rst();
+    ir_scan(2, 0, 1'b0);  // refused
+    wr_rst_release = 1;
+    tck_cycle(1'b0);
+    tms_bits(2, 1'b0);  // Run-Test/Idle, no event
+    assert_wr_rst();
+    trst_pulse();
+    tck_cycle(1'b0);  // trst_n entry in the second reset: refused, not reported
+    wr_rst_release = 1;
+    tck_cycle(1'b0);
+    ir_scan(2, 0, 1'b0);
+    ir_scan(2, 0, 1'b0);
+    expect_writes("refusal, then a second wr_rst with trst_n: records", 2);
+    expect_lost_writes("refusal, then a second wr_rst with trst_n: records with lost", 0);
+    expect_count("refusal, then a second wr_rst with trst_n: cleared at the trst_n edge",
+                 n_old_report_kept, before_kept + 1);
+    expect_count("refusal, then a second wr_rst with trst_n: none reported from the earlier reset",
+                 n_lost_old_rst_written, before_old_rst_lost);
+  endtask
+
   task automatic directed_cases();
     int before_ir;
     int before_tms;
     int before_trst;
     int before_drop;
     int before_lost;
-    int before_discard;
+    int before_refused;
+    int before_cleared;
     int before_no_entry;
     int before_after_rst;
     int before_limit_pulse;
@@ -875,7 +1207,8 @@ module tb_evt_src;
     expect_count("records dropped while full", n_dropped_full, before_drop + 3);
     expect_count("records written with lost", n_lost_written, before_lost + 1);
 
-    // A drop, then wr_rst: the lost flag clears, the next record has lost = 0.
+    // A drop by a full FIFO, then wr_rst with no event in it: rst_sys clears
+    // the full-FIFO lost flag, the next record has lost = 0.
     before_drop = n_dropped_full;
     before_lost = n_lost_written;
     full_plan   = 1'b1;
@@ -886,16 +1219,23 @@ module tb_evt_src;
     tck_cycle(1'b0);
     wr_rst_release = 1;
     tms_bits(2, 1'b0);
+    mark_writes();
     ir_scan(2, 0, 1'b0);
     expect_count("drop before wr_rst", n_dropped_full, before_drop + 1);
     expect_count("lost after wr_rst", n_lost_written, before_lost);
+    expect_writes("drop before wr_rst: records after it", 1);
+    expect_lost_writes("drop before wr_rst: records with lost after it", 0);
 
-    // Records whose edge falls in wr_rst: not written, no lost afterwards;
-    // the TAP still in TLR after the release writes nothing.
-    before_discard = n_discarded_reset;
+    // Records whose edge falls in wr_rst are refused, the last of them a
+    // trst_n entry: that edge sees trst_n in the same write-side reset and
+    // clears the report, so the record after the release has lost = 0; the
+    // TAP still in TLR after the release writes nothing.
+    before_refused = n_refused_reset;
     before_lost = n_lost_written;
     before_trst = n_trst_written;
     before_tms = n_tms_reset_written;
+    before_cleared = n_rst_report_cleared;
+    mark_writes();
     assert_wr_rst();
     ir_scan(3, 0, 1'b0);
     tms_bits(5, 1'b1);
@@ -904,13 +1244,17 @@ module tb_evt_src;
     trst_pulse();
     tck_cycle(1'b1);
     wr_rst_release = 1;
-    mark_writes();
     tms_bits(2, 1'b1);
     expect_writes("TLR seen under wr_rst: records after the release", 0);
     tck_cycle(1'b0);
     ir_scan(3, 0, 1'b0);
-    expect_count("records discarded under wr_rst", n_discarded_reset, before_discard + 3);
-    expect_count("lost after records discarded under wr_rst", n_lost_written, before_lost);
+    expect_writes("records refused under wr_rst, then trst_n: records", 1);
+    expect_lost_writes("records refused under wr_rst, then trst_n: records with lost", 0);
+    expect_count("records refused under wr_rst", n_refused_reset, before_refused + 3);
+    expect_count("lost after records refused under wr_rst, then trst_n", n_lost_written,
+                 before_lost);
+    expect_count("records refused under wr_rst, then trst_n: reports cleared", n_rst_report_cleared,
+                 before_cleared + 1);
     expect_count("records discarded under wr_rst: trst records", n_trst_written, before_trst);
     expect_count("records discarded under wr_rst: TMS records", n_tms_reset_written, before_tms);
 
@@ -963,10 +1307,10 @@ module tb_evt_src;
     expect_count("trst_n entry just after wr_rst release: entries after release",
                  n_entry_after_wr_rst, before_after_rst + 1);
 
-    // trst_n entry seen on the last edge under wr_rst: discarded, and not
-    // written again after the release.
+    // trst_n entry seen on the last edge under wr_rst: refused, not written
+    // again after the release, and not reported (trst_n seen in that reset).
     before_trst = n_trst_written;
-    before_discard = n_discarded_reset;
+    before_refused = n_refused_reset;
     goto_run_idle();
     tck_cycle(1'b0);  // an edge sees Run-Test/Idle
     assert_wr_rst();
@@ -976,9 +1320,16 @@ module tb_evt_src;
     tck_cycle(1'b1);  // sees the entry under wr_rst
     tms_bits(4, 1'b1);
     expect_writes("trst_n entry on the last wr_rst edge: records", 0);
-    expect_count("trst_n entry on the last wr_rst edge: discarded", n_discarded_reset,
-                 before_discard + 1);
+    expect_count("trst_n entry on the last wr_rst edge: refused", n_refused_reset,
+                 before_refused + 1);
     expect_count("trst_n entry on the last wr_rst edge: trst records", n_trst_written, before_trst);
+    mark_writes();
+    tck_cycle(1'b0);
+    ir_scan(2, 0, 1'b0);
+    expect_writes("trst_n entry on the last wr_rst edge: records after it", 1);
+    expect_lost_writes("trst_n entry on the last wr_rst edge: records with lost after it", 0);
+
+    lost_in_reset_cases();
 
     // trst record dropped by a full FIFO marks the next record lost.
     before_drop = n_dropped_full;
@@ -1102,18 +1453,21 @@ module tb_evt_src;
     directed_cases();
     random_cases();
 
-    $display("COVER update_ir=%0d tms_reset=%0d trst=%0d dropped=%0d lost=%0d discarded=%0d",
+    $display("COVER update_ir=%0d tms_reset=%0d trst=%0d dropped=%0d lost=%0d refused_reset=%0d",
              n_update_ir_written, n_tms_reset_written, n_trst_written, n_dropped_full,
-             n_lost_written, n_discarded_reset);
+             n_lost_written, n_refused_reset);
+    $display("COVER lost_rst=%0d lost_old_rst=%0d rst_report_cleared=%0d old_report_kept=%0d",
+             n_lost_rst_written, n_lost_old_rst_written, n_rst_report_cleared, n_old_report_kept);
     $display("COVER trst_no_entry=%0d trst_after_tlr_exit=%0d trst_held=%0d after_wr_rst=%0d",
              n_trst_no_entry, n_trst_after_tlr_exit, n_trst_held_written, n_entry_after_wr_rst);
     $display("COVER limit_after_pulse=%0d limit_after_held=%0d", n_limit_after_pulse,
              n_limit_after_held);
     if (n_update_ir_written < 50 || n_tms_reset_written < 20 || n_trst_written < 20 ||
-        n_dropped_full < 20 || n_lost_written < 10 || n_discarded_reset < 5 ||
+        n_dropped_full < 20 || n_lost_written < 10 || n_refused_reset < 5 ||
         n_long_ir_values < 10 || n_trst_no_entry < 20 || n_trst_held_written < 10 ||
         n_entry_after_wr_rst < 2 || n_trst_after_tlr_exit < 5 || n_limit_after_pulse < 10 ||
-        n_limit_after_held < 10)
+        n_limit_after_held < 10 || n_lost_rst_written < 10 || n_lost_old_rst_written < 1 ||
+        n_rst_report_cleared < 8 || n_old_report_kept < 1)
       fail("random stimulus did not reach every situation often enough");
     if (errors == 0) begin
       $display("PASS tb_evt_src seed=%0d edges=%0d", seed, edges);

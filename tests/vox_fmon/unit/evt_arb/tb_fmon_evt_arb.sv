@@ -1,8 +1,8 @@
-// Unit test of vox_fmon_evt_arb against doc/vox_fmon.rst, Events: fixed
-// priority (record FIFO over cfg_ctrl) into a registered m_evt that holds
-// while the sink is not ready; a scoreboard for loss, duplication, order per
-// source and priority, rst_sys in operation, and the one-record-a-cycle
-// figure with the sink always ready.
+// Unit test of the common vox_evt_arb in vox_fmon's port mapping (N_IN 2:
+// record FIFO over config) against doc/vox_fmon.rst, Events: fixed priority
+// into a registered m_evt that holds while the sink is not ready; a
+// scoreboard for loss, duplication, order per source and priority, rst_sys in
+// operation, and the one-record-a-cycle figure with the sink always ready.
 
 module tb_fmon_evt_arb;
 

@@ -1,8 +1,8 @@
-// Unit test of vox_xchk_evt_arb against the specification's record path:
-// a cycle model of the registered output with fixed priority bucket >
-// selftest > cfg, a per-source order scoreboard (no loss, no duplicate),
-// random sources and sink, rst_sys in operation, and the one-record-a-cycle
-// figure with the sink always ready.
+// Unit test of the common vox_evt_arb in vox_xchk's port mapping (N_IN 3:
+// bucket > selftest > cfg) against the specification's record path: a cycle
+// model of the registered output with that fixed priority, a per-source order
+// scoreboard (no loss, no duplicate), random sources and sink, rst_sys in
+// operation, and the one-record-a-cycle figure with the sink always ready.
 
 module tb_xchk_evt_arb;
 
