@@ -611,8 +611,9 @@ Unit interfaces
 
 One module per file in ``rtl/``, prefix ``vox_xchk_``. Constants are in
 ``rtl/vox_xchk_defs.vh``, which includes the formats common to every vox block
-(``rtl/vox_defs.vh``). The top level ``rtl/vox_xchk.v`` holds ports,
-parameter checks and instances only.
+(``rtl/vox_defs.vh``). The common units ``vox_cfg_front`` and ``vox_evt_arb``
+(``doc/vox_common.rst``) carry the prefix ``vox_``. The top level
+``rtl/vox_xchk.v`` holds ports, parameter checks and instances only.
 
 ============  ==================================================================================
 unit          ports (beyond clk_sys and rst_sys)
@@ -635,8 +636,11 @@ selftest      in selftest_start, selftest_pin[8], sweep_period[16], diff_o, diff
 cfg_ctrl      s_cfg valid/ready/data; in fault, force_safe, fault_cause, disc_count,
               selftest_busy, sweep_count; out safe_o, safe_oe, weight, limit,
               fault_level, sweep_period (active set, flops), selftest_start,
-              selftest_pin (from the input register); m_rec valid/ready/data
-evt_arb       s_bucket, s_selftest, s_cfg_rec valid/ready/data; m_evt valid/ready/data
+              selftest_pin (from the input register); m_rec valid/ready/data; the
+              field table, sets, commit rule and SELFTEST around one ``vox_cfg_front``
+              (COMMIT_ACK 0, no word held; SELFTEST is its block command)
+evt_arb       ``vox_evt_arb``, N_IN 3: s_valid/s_ready/s_data input 0 bucket, 1 self-test,
+              2 config; m_evt valid/ready/data
 ============  ==================================================================================
 
 Inside the block every valid/ready pair follows the usual rules: valid held

@@ -8,7 +8,8 @@ module vox_xchk #(
     parameter         [N_PINS-1:0] RESET_SAFE_O          = {N_PINS{1'b0}},
     parameter         [N_PINS-1:0] RESET_SAFE_OE         = {N_PINS{1'b0}},
     parameter integer              RESET_MISMATCH_WEIGHT = 4,
-    parameter integer              RESET_FAULT_LIMIT     = 32
+    parameter integer              RESET_FAULT_LIMIT     = 32,
+    parameter integer              RESET_SELFTEST_PERIOD = 0
 ) (
     // System clock and synchronous reset
     input  wire              clk_sys,
@@ -36,6 +37,7 @@ module vox_xchk #(
 
   localparam integer MAX_WEIGHT = (1 << XCHK_WEIGHT_WIDTH) - 1;
   localparam integer MAX_LIMIT = (1 << XCHK_LIMIT_WIDTH) - 1;
+  localparam integer MAX_PERIOD = (1 << XCHK_PERIOD_WIDTH) - 1;
 
   // Elaboration-time parameter checks. Verilog-2005 has no $error in a
   // generate block, so an illegal setting instances a module that does not
@@ -56,6 +58,11 @@ module vox_xchk #(
     if (RESET_FAULT_LIMIT < RESET_MISMATCH_WEIGHT) begin : g_limit_below_weight
       vox_xchk_param_error_reset_fault_limit_below_reset_mismatch_weight u_param_error ();
     end
+    if (RESET_SELFTEST_PERIOD != 0 &&
+        (RESET_SELFTEST_PERIOD < SELFTEST_MIN_PERIOD || RESET_SELFTEST_PERIOD > MAX_PERIOD))
+    begin : g_bad_period
+      vox_xchk_param_error_reset_selftest_period_must_be_0_or_7_to_65535 u_param_error ();
+    end
   endgenerate
 
   wire [N_PINS-1:0] a_dly_o;
@@ -75,6 +82,8 @@ module vox_xchk #(
   wire              selftest_start;
   wire              selftest_busy;
   wire [       7:0] selftest_pin;
+  wire [      15:0] sweep_period;
+  wire [      19:0] sweep_count;
   wire [       7:0] weight;
   wire [      15:0] limit;
   wire [      15:0] fault_level;
@@ -159,12 +168,14 @@ module vox_xchk #(
       .rst_sys       (rst_sys),
       .selftest_start(selftest_start),
       .selftest_pin  (selftest_pin),
+      .sweep_period  (sweep_period),
       .diff_o        (diff_o),
       .diff_oe       (diff_oe),
       .inject_mask   (inject_mask),
       .check_mask    (check_mask),
       .selftest_fail (selftest_fail),
       .selftest_busy (selftest_busy),
+      .sweep_count   (sweep_count),
       .m_rec_valid   (selftest_rec_valid),
       .m_rec_ready   (selftest_rec_ready),
       .m_rec_data    (selftest_rec_data)
@@ -175,7 +186,8 @@ module vox_xchk #(
       .RESET_SAFE_O         (RESET_SAFE_O),
       .RESET_SAFE_OE        (RESET_SAFE_OE),
       .RESET_MISMATCH_WEIGHT(RESET_MISMATCH_WEIGHT),
-      .RESET_FAULT_LIMIT    (RESET_FAULT_LIMIT)
+      .RESET_FAULT_LIMIT    (RESET_FAULT_LIMIT),
+      .RESET_SELFTEST_PERIOD(RESET_SELFTEST_PERIOD)
   ) u_cfg_ctrl (
       .clk_sys       (clk_sys),
       .rst_sys       (rst_sys),
@@ -186,11 +198,13 @@ module vox_xchk #(
       .force_safe    (force_safe),
       .fault_cause   (fault_cause),
       .disc_count    (disc_count),
+      .sweep_count   (sweep_count),
       .safe_o        (safe_o),
       .safe_oe       (safe_oe),
       .weight        (weight),
       .limit         (limit),
       .fault_level   (fault_level),
+      .sweep_period  (sweep_period),
       .selftest_start(selftest_start),
       .selftest_pin  (selftest_pin),
       .selftest_busy (selftest_busy),

@@ -1,5 +1,6 @@
 // Discrepancy counter (leaky bucket) and fault latch: +weight for a compare
-// with any disagreement, -1 for an agreeing one, floor 0, saturating; the
+// with any disagreement (the registered any-disagreement or any stage-1 flag
+// outside the self-test's pin), -1 for an agreeing one, floor 0, saturating; the
 // fault latches at the edge whose new count reaches the limit or that
 // decides a failed self-test. Holds the MISMATCH and FAULT record slots.
 
@@ -45,6 +46,15 @@ module vox_xchk_bucket #(
   localparam integer PIN_SEL_WIDTH = (N_PINS > 1) ? $clog2(N_PINS) : 1;
   localparam integer WEIGHT_PAD = XCHK_COUNT_WIDTH + 1 - XCHK_WEIGHT_WIDTH;
 
+  // ------------------------------------------------------------ counted disagreement
+  // The injected pin's flags are the self-test's, never the counter's.
+  wire [N_PINS-1:0] pin_flags = (diff_o | diff_oe) & ~check_mask;
+  wire pin_flagged = (pin_flags != {N_PINS{1'b0}});
+  // Either path counts: the two agree in a working block, and so a flag
+  // stuck at 1 on any pin (which the self-test of that pin cannot see) is
+  // counted, and one stuck-at-0 on either path leaves the other counting.
+  wire disc_seen = mismatch_any || pin_flagged;
+
   // ------------------------------------------------------------ counter
   reg [XCHK_COUNT_WIDTH-1:0] count_reg;
   reg fault_reg;
@@ -56,13 +66,13 @@ module vox_xchk_bucket #(
       count_sum[XCHK_COUNT_WIDTH-1:0];
   wire count_empty = (count_reg == COUNT_ZERO);
   wire [XCHK_COUNT_WIDTH-1:0] count_down = count_empty ? COUNT_ZERO : count_reg - 1'b1;
-  wire [XCHK_COUNT_WIDTH-1:0] count_next = mismatch_any ? count_up : count_down;
+  wire [XCHK_COUNT_WIDTH-1:0] count_next = disc_seen ? count_up : count_down;
 
   // "New count >= limit" without the adder in front of a compare: on an
   // increment it is count >= limit - weight (the saturation sits above any
   // limit), on a decrement count > limit (only after a COMMIT lowered the
   // limit). Both compares start at flops.
-  wire limit_hit = mismatch_any ? (count_reg >= fault_level) : (count_reg > limit);
+  wire limit_hit = disc_seen ? (count_reg >= fault_level) : (count_reg > limit);
   wire fault_latch = !fault_reg && (limit_hit || selftest_fail);
 
   always @(posedge clk_sys) begin
@@ -88,7 +98,6 @@ module vox_xchk_bucket #(
   // ------------------------------------------------------------ first disagreement
   // The lowest disagreeing pin of the stage-1 compare, the injected pin left
   // out; the flags with their lowest bit cleared tell whether there is more.
-  wire [N_PINS-1:0] pin_flags = (diff_o | diff_oe) & ~check_mask;
   wire more_pins = ((pin_flags & (pin_flags - 1'b1)) != {N_PINS{1'b0}});
 
   reg [XCHK_PIN_WIDTH-1:0] first_pin;
@@ -103,9 +112,13 @@ module vox_xchk_bucket #(
     end
   end
 
+  // The injected pin's flags are left out of the record as well, so that a
+  // compare counted through mismatch_any alone reports no flag.
+  wire [N_PINS-1:0] record_o_flags = diff_o & ~check_mask;
+  wire [N_PINS-1:0] record_oe_flags = diff_oe & ~check_mask;
   wire [PIN_SEL_WIDTH-1:0] first_sel = first_pin[PIN_SEL_WIDTH-1:0];
-  wire first_o_diff = diff_o[first_sel];
-  wire first_oe_diff = diff_oe[first_sel];
+  wire first_o_diff = record_o_flags[first_sel];
+  wire first_oe_diff = record_oe_flags[first_sel];
   wire first_b_o = stage_b_o[first_sel];
   wire first_b_oe = stage_b_oe[first_sel];
 
@@ -138,7 +151,7 @@ module vox_xchk_bucket #(
   // ------------------------------------------------------------ records
   // A MISMATCH record marks the first disagreeing compare after the counter
   // was empty; none once the fault is latched.
-  wire mismatch_event = mismatch_any && count_empty && !fault_reg;
+  wire mismatch_event = disc_seen && count_empty && !fault_reg;
 
   reg mismatch_valid_reg;
   reg [31:0] mismatch_data_reg;

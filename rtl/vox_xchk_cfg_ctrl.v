@@ -1,6 +1,6 @@
-// Configuration controller: parses s_cfg words into a shadow set (safe set,
-// MISMATCH_WEIGHT, FAULT_LIMIT), commits it whole in one clk_sys cycle unless
-// the fault is latched, starts comparator self-tests, reads back either set,
+// Configuration controller: the shadow set (safe set, MISMATCH_WEIGHT,
+// FAULT_LIMIT, SELFTEST_PERIOD), committed whole in one clk_sys cycle unless
+// the fault is latched; comparator self-test starts; READs of either set,
 // STATUS and the counts. The common vox_cfg_front holds the input and record
 // registers, the checks, the poison and the commit count.
 
@@ -9,7 +9,8 @@ module vox_xchk_cfg_ctrl #(
     parameter         [N_PINS-1:0] RESET_SAFE_O          = {N_PINS{1'b0}},
     parameter         [N_PINS-1:0] RESET_SAFE_OE         = {N_PINS{1'b0}},
     parameter integer              RESET_MISMATCH_WEIGHT = 4,
-    parameter integer              RESET_FAULT_LIMIT     = 32
+    parameter integer              RESET_FAULT_LIMIT     = 32,
+    parameter integer              RESET_SELFTEST_PERIOD = 0
 ) (
     input  wire              clk_sys,
     input  wire              rst_sys,
@@ -20,11 +21,13 @@ module vox_xchk_cfg_ctrl #(
     input  wire              force_safe,
     input  wire [       1:0] fault_cause,
     input  wire [      15:0] disc_count,
+    input  wire [      19:0] sweep_count,
     output wire [N_PINS-1:0] safe_o,
     output wire [N_PINS-1:0] safe_oe,
     output wire [       7:0] weight,
     output wire [      15:0] limit,
     output wire [      15:0] fault_level,
+    output wire [      15:0] sweep_period,
     output wire              selftest_start,
     output wire [       7:0] selftest_pin,
     input  wire              selftest_busy,
@@ -46,6 +49,8 @@ module vox_xchk_cfg_ctrl #(
   localparam [XCHK_LIMIT_WIDTH-1:0] RESET_LIMIT = RESET_FAULT_LIMIT[XCHK_LIMIT_WIDTH-1:0];
   localparam integer WEIGHT_PAD = XCHK_LIMIT_WIDTH - XCHK_WEIGHT_WIDTH;
   localparam [XCHK_LIMIT_WIDTH-1:0] RESET_LEVEL = RESET_LIMIT - {{WEIGHT_PAD{1'b0}}, RESET_WEIGHT};
+  localparam [XCHK_PERIOD_WIDTH-1:0] RESET_PERIOD = RESET_SELFTEST_PERIOD[XCHK_PERIOD_WIDTH-1:0];
+  localparam [XCHK_PERIOD_WIDTH-1:0] MIN_PERIOD = SELFTEST_MIN_PERIOD[XCHK_PERIOD_WIDTH-1:0];
 
   // The padding and the reset set rely on these ranges; the top level checks
   // them too, this keeps the unit safe when instanced alone.
@@ -60,6 +65,11 @@ module vox_xchk_cfg_ctrl #(
     if (RESET_FAULT_LIMIT < RESET_MISMATCH_WEIGHT || RESET_FAULT_LIMIT > {XCHK_LIMIT_WIDTH{1'b1}})
     begin : g_bad_limit
       vox_xchk_param_error_reset_fault_limit_must_be_weight_to_65535 u_param_error ();
+    end
+    if (RESET_SELFTEST_PERIOD != 0 && (RESET_SELFTEST_PERIOD < SELFTEST_MIN_PERIOD ||
+        RESET_SELFTEST_PERIOD > {XCHK_PERIOD_WIDTH{1'b1}}))
+    begin : g_bad_period
+      vox_xchk_param_error_reset_selftest_period_must_be_0_or_7_to_65535 u_param_error ();
     end
   endgenerate
 
@@ -135,10 +145,12 @@ module vox_xchk_cfg_ctrl #(
   reg [N_PINS-1:0] shadow_oe_reg;
   reg [XCHK_WEIGHT_WIDTH-1:0] shadow_weight_reg;
   reg [XCHK_LIMIT_WIDTH-1:0] shadow_limit_reg;
+  reg [XCHK_PERIOD_WIDTH-1:0] shadow_period_reg;
   reg [N_PINS-1:0] active_o_reg;
   reg [N_PINS-1:0] active_oe_reg;
   reg [XCHK_WEIGHT_WIDTH-1:0] active_weight_reg;
   reg [XCHK_LIMIT_WIDTH-1:0] active_limit_reg;
+  reg [XCHK_PERIOD_WIDTH-1:0] active_period_reg;
   // limit - weight of the active set, kept as a flop so that the fault
   // compare needs no subtractor.
   reg [XCHK_LIMIT_WIDTH-1:0] active_level_reg;
@@ -150,6 +162,8 @@ module vox_xchk_cfg_ctrl #(
       word_is_shadow_read ? shadow_weight_reg : active_weight_reg;
   wire [XCHK_LIMIT_WIDTH-1:0] read_limit_set =
       word_is_shadow_read ? shadow_limit_reg : active_limit_reg;
+  wire [XCHK_PERIOD_WIDTH-1:0] read_period_set =
+      word_is_shadow_read ? shadow_period_reg : active_period_reg;
 
   reg [PADDED_PINS-1:0] pin_exists;
   reg [PADDED_PINS-1:0] read_o_padded;
@@ -171,12 +185,15 @@ module vox_xchk_cfg_ctrl #(
   wire field_is_bank_oe = word_names_field && (word_field_base == CFG_SAFE_OE_BASE) && bank_in_range;
   wire field_is_weight = word_names_field && (word_field == CFG_WEIGHT);
   wire field_is_limit = word_names_field && (word_field == CFG_LIMIT);
+  wire field_is_period = word_names_field && (word_field == CFG_SELFTEST_PERIOD);
   wire field_is_bank = field_is_bank_o || field_is_bank_oe;
   wire field_is_status = word_names_field && (word_field == CFG_STATUS);
   wire field_is_commit_count = word_names_field && (word_field == CFG_COMMIT_COUNT);
   wire field_is_disc_count = word_names_field && (word_field == CFG_DISC_COUNT);
-  wire field_is_read_only = field_is_status || field_is_commit_count || field_is_disc_count;
-  wire field_is_writable = field_is_bank || field_is_weight || field_is_limit;
+  wire field_is_sweep_count = word_names_field && (word_field == CFG_SWEEP_COUNT);
+  wire field_is_read_only = field_is_status || field_is_commit_count || field_is_disc_count ||
+      field_is_sweep_count;
+  wire field_is_writable = field_is_bank || field_is_weight || field_is_limit || field_is_period;
   wire word_is_commit = (word_index == CFG_COMMIT);
   wire word_is_selftest = (word_index == CFG_SELFTEST);
 
@@ -187,29 +204,35 @@ module vox_xchk_cfg_ctrl #(
   assign field_ok = field_is_writable || read_only_ok || word_is_selftest;
 
   // Bits outside a field must be 0: above a bank's 16 pins, beyond N_PINS
-  // in the last bank, above the weight's 8 and the limit's 16 bits, above
-  // the SELFTEST pin number (which must name a pin). The front end checks
-  // the value of a READ, COMMIT and DISCARD.
+  // in the last bank, above the weight's 8 and the limit's and the period's
+  // 16 bits, above the SELFTEST pin number (which must name a pin). The
+  // front end checks the value of a READ, COMMIT and DISCARD.
   wire bank_value_ok = (word_value[WORD_VALUE_WIDTH-1:CFG_BANK_WIDTH] == 0) &&
       ((word_value[CFG_BANK_WIDTH-1:0] & ~bank_pins) == 0);
   wire weight_value_ok = (word_value[WORD_VALUE_WIDTH-1:XCHK_WEIGHT_WIDTH] == 0);
   wire limit_value_ok = (word_value[WORD_VALUE_WIDTH-1:XCHK_LIMIT_WIDTH] == 0);
+  wire period_value_ok = (word_value[WORD_VALUE_WIDTH-1:XCHK_PERIOD_WIDTH] == 0);
   wire selftest_value_ok = (word_value[WORD_VALUE_WIDTH-1:XCHK_PIN_WIDTH] == 0) &&
       ({1'b0, word_value[XCHK_PIN_WIDTH-1:0]} < N_PINS[XCHK_PIN_WIDTH:0]);
   wire value_is_zero = (word_value == 0);
   assign value_ok = field_is_bank ? bank_value_ok :
                     field_is_weight ? weight_value_ok :
-                    field_is_limit ? limit_value_ok : selftest_value_ok;
-  assign value_low = (field_is_weight || field_is_limit) && value_is_zero;
+                    field_is_limit ? limit_value_ok :
+                    field_is_period ? period_value_ok : selftest_value_ok;
+  // A nonzero self-test period below SELFTEST_MIN_PERIOD could not be kept
+  // under the injector's busy rule; 0 turns the sweep off.
+  wire period_too_short = !value_is_zero && (word_value[XCHK_PERIOD_WIDTH-1:0] < MIN_PERIOD);
+  assign value_low = ((field_is_weight || field_is_limit) && value_is_zero) ||
+      (field_is_period && period_too_short);
 
   // The commit rule. The lock is the latched fault or the output stage's
   // force_safe (which includes the fault that latches at this edge), so a
   // COMMIT applied at the fault-latching edge cannot change the latched
   // fault's safe set; a shadow whose limit is below its weight is refused.
-  // A SELFTEST while one runs or cools down is refused, so that a stream of
-  // SELFTEST words cannot keep a pin out of the comparison. Both refusals
-  // depend on flops only, never on a combinational input, so s_cfg_ready
-  // comes from flops only.
+  // A SELFTEST while one runs or cools down, or while the sweep is due, is
+  // refused, so that a stream of SELFTEST words cannot keep a pin out of the
+  // comparison nor hold the sweep off. Both refusals depend on flops only,
+  // never on a combinational input, so s_cfg_ready comes from flops only.
   wire shadow_limit_low = ({{WEIGHT_PAD{1'b0}}, shadow_weight_reg} > shadow_limit_reg);
   wire locked = fault || force_safe;
   reg [RECORD_VALUE_WIDTH-1:0] refuse_code_mux;
@@ -256,10 +279,14 @@ module vox_xchk_cfg_ctrl #(
       read_value_mux[XCHK_WEIGHT_WIDTH-1:0] = read_weight_set;
     end else if (field_is_limit) begin
       read_value_mux[XCHK_LIMIT_WIDTH-1:0] = read_limit_set;
+    end else if (field_is_period) begin
+      read_value_mux[XCHK_PERIOD_WIDTH-1:0] = read_period_set;
     end else if (field_is_status) begin
       read_value_mux = status_value;
     end else if (field_is_commit_count) begin
       read_value_mux = commit_count;
+    end else if (field_is_sweep_count) begin
+      read_value_mux = sweep_count;
     end else begin
       read_value_mux[XCHK_COUNT_WIDTH-1:0] = disc_count;
     end
@@ -288,22 +315,26 @@ module vox_xchk_cfg_ctrl #(
   wire                         write_oe = write_en && field_is_bank_oe;
   wire                         write_weight = write_en && field_is_weight;
   wire                         write_limit = write_en && field_is_limit;
+  wire                         write_period = write_en && field_is_period;
 
   reg  [           N_PINS-1:0] shadow_o_next;
   reg  [           N_PINS-1:0] shadow_oe_next;
   reg  [XCHK_WEIGHT_WIDTH-1:0] shadow_weight_next;
   reg  [ XCHK_LIMIT_WIDTH-1:0] shadow_limit_next;
+  reg  [XCHK_PERIOD_WIDTH-1:0] shadow_period_next;
 
   always @* begin
     shadow_o_next = shadow_o_reg;
     shadow_oe_next = shadow_oe_reg;
     shadow_weight_next = shadow_weight_reg;
     shadow_limit_next = shadow_limit_reg;
+    shadow_period_next = shadow_period_reg;
     if (reload_en) begin
       shadow_o_next = active_o_reg;
       shadow_oe_next = active_oe_reg;
       shadow_weight_next = active_weight_reg;
       shadow_limit_next = active_limit_reg;
+      shadow_period_next = active_period_reg;
     end else if (write_o) begin
       shadow_o_next = shadow_o_written;
     end else if (write_oe) begin
@@ -312,6 +343,8 @@ module vox_xchk_cfg_ctrl #(
       shadow_weight_next = word_value[XCHK_WEIGHT_WIDTH-1:0];
     end else if (write_limit) begin
       shadow_limit_next = word_value[XCHK_LIMIT_WIDTH-1:0];
+    end else if (write_period) begin
+      shadow_period_next = word_value[XCHK_PERIOD_WIDTH-1:0];
     end
   end
 
@@ -327,6 +360,8 @@ module vox_xchk_cfg_ctrl #(
       commit_fire ? shadow_weight_reg : active_weight_reg;
   wire [XCHK_LIMIT_WIDTH-1:0] active_limit_next = commit_fire ? shadow_limit_reg : active_limit_reg;
   wire [XCHK_LIMIT_WIDTH-1:0] active_level_next = commit_fire ? shadow_level : active_level_reg;
+  wire [XCHK_PERIOD_WIDTH-1:0] active_period_next =
+      commit_fire ? shadow_period_reg : active_period_reg;
 
   always @(posedge clk_sys) begin
     if (rst_sys) begin
@@ -334,21 +369,25 @@ module vox_xchk_cfg_ctrl #(
       shadow_oe_reg     <= RESET_SAFE_OE;
       shadow_weight_reg <= RESET_WEIGHT;
       shadow_limit_reg  <= RESET_LIMIT;
+      shadow_period_reg <= RESET_PERIOD;
       active_o_reg      <= RESET_SAFE_O;
       active_oe_reg     <= RESET_SAFE_OE;
       active_weight_reg <= RESET_WEIGHT;
       active_limit_reg  <= RESET_LIMIT;
       active_level_reg  <= RESET_LEVEL;
+      active_period_reg <= RESET_PERIOD;
     end else begin
       shadow_o_reg      <= shadow_o_next;
       shadow_oe_reg     <= shadow_oe_next;
       shadow_weight_reg <= shadow_weight_next;
       shadow_limit_reg  <= shadow_limit_next;
+      shadow_period_reg <= shadow_period_next;
       active_o_reg      <= active_o_next;
       active_oe_reg     <= active_oe_next;
       active_weight_reg <= active_weight_next;
       active_limit_reg  <= active_limit_next;
       active_level_reg  <= active_level_next;
+      active_period_reg <= active_period_next;
     end
   end
 
@@ -357,6 +396,7 @@ module vox_xchk_cfg_ctrl #(
   assign weight         = active_weight_reg;
   assign limit          = active_limit_reg;
   assign fault_level    = active_level_reg;
+  assign sweep_period   = active_period_reg;
   // The front end's command strobe: SELFTEST is the unit's only command.
   assign selftest_start = command_en;
   assign selftest_pin   = word_value[XCHK_PIN_WIDTH-1:0];

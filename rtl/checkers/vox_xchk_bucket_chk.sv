@@ -1,7 +1,8 @@
 // Bound checker for vox_xchk_bucket: counter steps (+weight saturating, -1
-// floor 0), the fault latch at exactly the edge whose new count reaches the
-// limit or that decides a failed self-test, no release without rst_sys, one
-// FAULT record per latch, MISMATCH only from an empty counter, stream rules.
+// floor 0) on the counted disagreement, the fault latch at exactly the edge
+// whose new count reaches the limit or that decides a failed self-test, no
+// release without rst_sys, one FAULT record per latch, MISMATCH only from an
+// empty counter, stream rules.
 
 module vox_xchk_bucket_chk #(
     parameter int N_PINS = 16
@@ -33,9 +34,13 @@ module vox_xchk_bucket_chk #(
 
   localparam int COUNT_MAX = 65535;
 
-  // The counter's next value as the specification states it.
+  // The counter's next value as the specification states it: a compare is
+  // counted as disagreeing when mismatch_any or a flag outside the check
+  // mask says so.
+  wire pin_flagged = (((diff_o | diff_oe) & ~check_mask) != '0);
+  wire disc_seen = mismatch_any || pin_flagged;
   wire [16:0] sum = {1'b0, disc_count} + {9'd0, weight};
-  wire [15:0] exp_next = mismatch_any ? (sum > 17'(COUNT_MAX) ? 16'hFFFF : sum[15:0]) :
+  wire [15:0] exp_next = disc_seen ? (sum > 17'(COUNT_MAX) ? 16'hFFFF : sum[15:0]) :
       (disc_count == 16'd0 ? 16'd0 : disc_count - 16'd1);
   wire reaches = (exp_next >= limit);
   wire rec_handshake = m_rec_valid && m_rec_ready;
@@ -44,7 +49,6 @@ module vox_xchk_bucket_chk #(
   logic rst_seen = 1'b0;
   always @(posedge clk_sys) if (rst_sys) rst_seen <= 1'b1;
   wire [3:0] rec_type = m_rec_data[EVT_TYPE_MSB:EVT_TYPE_LSB];
-  wire pin_flagged = (((diff_o | diff_oe) & ~check_mask) != '0);
 
   // Checker-only state: FAULT records made since the last rst_sys.
   int unsigned fault_records = 0;
@@ -102,9 +106,11 @@ module vox_xchk_bucket_chk #(
 
   a_mismatch_from_empty :
   assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen)
-      mismatch_push |-> disc_count == 16'd0 && mismatch_any && !fault && pin_flagged)
+      mismatch_push |-> disc_count == 16'd0 && disc_seen && !fault)
   else $error("bucket: MISMATCH record without a first disagreement");
 
+  // Environment rule: in a working block the two paths into the counted
+  // disagreement agree.
   a_flags_match_any :
   assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen) mismatch_any == pin_flagged)
   else $error("bucket: mismatch_any=%0b but flags say %0b", mismatch_any, pin_flagged);

@@ -1,6 +1,6 @@
 // Bound checker for vox_xchk_cfg_ctrl: the active set changes only whole,
 // only in a commit cycle and never while the fault is latched; the active
-// limits stay legal; self-tests start only for an accepted word; ready
+// limits and the self-test period stay legal; self-tests start only for an accepted word; ready
 // against the record register; s_cfg and m_rec stream rules; reset values.
 
 module vox_xchk_cfg_ctrl_chk #(
@@ -8,7 +8,8 @@ module vox_xchk_cfg_ctrl_chk #(
     parameter logic [N_PINS-1:0] RESET_SAFE_O          = '0,
     parameter logic [N_PINS-1:0] RESET_SAFE_OE         = '0,
     parameter int                RESET_MISMATCH_WEIGHT = 4,
-    parameter int                RESET_FAULT_LIMIT     = 32
+    parameter int                RESET_FAULT_LIMIT     = 32,
+    parameter int                RESET_SELFTEST_PERIOD = 0
 ) (
     input logic              clk_sys,
     input logic              rst_sys,
@@ -23,6 +24,7 @@ module vox_xchk_cfg_ctrl_chk #(
     input logic [       7:0] weight,
     input logic [      15:0] limit,
     input logic [      15:0] fault_level,
+    input logic [      15:0] sweep_period,
     input logic              selftest_start,
     input logic [       7:0] selftest_pin,
     input logic              m_rec_valid,
@@ -36,6 +38,7 @@ module vox_xchk_cfg_ctrl_chk #(
     input logic [N_PINS-1:0] shadow_oe_reg,
     input logic [       7:0] shadow_weight_reg,
     input logic [      15:0] shadow_limit_reg,
+    input logic [      15:0] shadow_period_reg,
     input logic              poisoned
 );
 
@@ -55,6 +58,8 @@ module vox_xchk_cfg_ctrl_chk #(
       limit
   ) && $stable(
       fault_level
+  ) && $stable(
+      sweep_period
   ))
   else $error("cfg_ctrl: active set changed outside a commit cycle");
 
@@ -67,6 +72,8 @@ module vox_xchk_cfg_ctrl_chk #(
       shadow_weight_reg
   ) && limit == $past(
       shadow_limit_reg
+  ) && sweep_period == $past(
+      shadow_period_reg
   ))
   else $error("cfg_ctrl: active set after a commit differs from the shadow");
 
@@ -89,10 +96,19 @@ module vox_xchk_cfg_ctrl_chk #(
       weight != 8'd0 && limit >= {8'd0, weight} && fault_level == limit - {8'd0, weight})
   else $error("cfg_ctrl: active weight %0d, limit %0d, level %0d", weight, limit, fault_level);
 
+  // A nonzero period below SELFTEST_MIN_PERIOD is rejected at the write, so
+  // neither set ever holds one.
+  a_period_legal :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      (sweep_period == 16'd0 || 32'(sweep_period) >= SELFTEST_MIN_PERIOD) &&
+      (shadow_period_reg == 16'd0 || 32'(shadow_period_reg) >= SELFTEST_MIN_PERIOD))
+  else $error("cfg_ctrl: self-test period %0d active, %0d shadow", sweep_period, shadow_period_reg);
+
   a_reset_values :
   assert property (@(posedge clk_sys) rst_sys |=>
       safe_o == RESET_SAFE_O && safe_oe == RESET_SAFE_OE &&
       weight == 8'(RESET_MISMATCH_WEIGHT) && limit == 16'(RESET_FAULT_LIMIT) && !poisoned &&
+      sweep_period == 16'(RESET_SELFTEST_PERIOD) &&
       !m_rec_valid && !s_cfg_ready && !selftest_start)
   else $error("cfg_ctrl: not at the parameter set after rst_sys");
 
@@ -143,7 +159,8 @@ bind vox_xchk_cfg_ctrl vox_xchk_cfg_ctrl_chk #(
     .RESET_SAFE_O         (RESET_SAFE_O),
     .RESET_SAFE_OE        (RESET_SAFE_OE),
     .RESET_MISMATCH_WEIGHT(RESET_MISMATCH_WEIGHT),
-    .RESET_FAULT_LIMIT    (RESET_FAULT_LIMIT)
+    .RESET_FAULT_LIMIT    (RESET_FAULT_LIMIT),
+    .RESET_SELFTEST_PERIOD(RESET_SELFTEST_PERIOD)
 ) u_cfg_ctrl_chk (
     .*,
     // The waiting word and its record rule live in the common front end.

@@ -133,7 +133,8 @@ module vox_xchk_chk #(
 
   a_evt_type_known :
   assert property (@(posedge clk_sys) disable iff (rst_sys)
-      m_evt_valid |-> evt_type >= EVT_MISMATCH && evt_type <= EVT_READBACK)
+      m_evt_valid |-> (evt_type >= EVT_MISMATCH && evt_type <= EVT_READBACK) ||
+      evt_type == EVT_SWEEP)
   else $error("vox_xchk: record of unknown type %0d", evt_type);
 
 endmodule
