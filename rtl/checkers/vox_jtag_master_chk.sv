@@ -149,6 +149,9 @@ module vox_jtag_master_chk (
   int low_cycles = 0;
   int since_pin_change = 1 << 20;
   int since_rise = 1 << 20;
+  // The HALF of the last rise: a setting taken while idle applies from the
+  // next period on, so the hold after a rise is that rise's HALF.
+  int half_at_rise = 0;
   int since_sample_rise = 0;
   bit tck_prev = 1'b0;
   // Promises armed at a start edge and due at that period's end.
@@ -181,6 +184,7 @@ module vox_jtag_master_chk (
       low_cycles <= (!tck && tck_prev) ? 1 : (!tck ? low_cycles + 1 : 0);
       since_pin_change <= pins_changed ? 1 : since_pin_change + 1;
       since_rise <= (tck && !tck_prev) ? 1 : since_rise + 1;
+      if (tck && !tck_prev) half_at_rise <= int'(half);
       if (rise_now) since_sample_rise <= 1;
       else since_sample_rise <= since_sample_rise + 1;
       // A TMS, RUNTEST or TRST word waiting when a command's last bit starts.
@@ -304,8 +308,11 @@ module vox_jtag_master_chk (
   hold_after_rise :
   assert property (@(posedge clk_sys) disable iff (rst_sys || !rst_seen) pins_changed && !$past(
       rst_sys
-  ) |-> since_rise >= int'(half))
-  else $error("jtag_master: pins changed %0d cycles after a rise", since_rise);
+  ) |-> since_rise >= half_at_rise)
+  else
+    $error(
+        "jtag_master: pins changed %0d cycles after a rise of HALF %0d", since_rise, half_at_rise
+    );
 
   // ------------------------------------------------------------ TAP state
   tracker_follows_table :
