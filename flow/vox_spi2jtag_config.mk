@@ -1,0 +1,40 @@
+# OpenROAD flow settings for vox_spi2jtag on ASAP7 (slow and fast corners).
+export PLATFORM = asap7
+export DESIGN_NAME = vox_spi2jtag
+export DESIGN_NICKNAME = vox_spi2jtag
+
+export PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(filter-out +incdir+%,$(shell cat $(PROJECT_ROOT)/rtl/vox_spi2jtag.f)))
+export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl
+export SDC_FILE = $(PROJECT_ROOT)/constraints/vox_spi2jtag.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+# The four synchronizers (sclk, cs_n, mosi and the engine's tdo) stay
+# intact: no retiming anywhere, and vox_sync_bit keeps its hierarchy through
+# synthesis; nothing in a chain is dont_touch, so hold repair can buffer its
+# stage-to-stage net. The two FIFOs' vox_regfile storage (2 x 1,024 bits) is
+# below the macro threshold and maps to flops.
+export SYNTH_RETIME_MODULES =
+export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/flow/keep_hierarchy_synth.tcl
+export VOX_SYNC_MODULES = vox_sync_bit
+export VOX_KEEP_MODULES = $(VOX_SYNC_MODULES)
+export POST_SYNTH_TCL = $(PROJECT_ROOT)/flow/keep_sync_place.tcl
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Hold repair (after CTS and after global route) aims at 25 ps of slack, as
+# for vox_xchk, so that the routed hold slack keeps 20 ps at BC; the sign-off
+# check is on the routed figures.
+export HOLD_SLACK_MARGIN = 25
+
+# The requirements' clock period in ps; `make pnr` fails unless the SDC, as
+# the sign-off STA reads it, sets exactly this.
+export VOX_CLOCK_PERIODS = clk_sys=2500
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
