@@ -17,7 +17,7 @@ FORMAL_TIMEOUT := 300
 FORMAL_BLOCKS := vox_scan
 FORMAL_UNITS_vox_scan := tap_ctrl ir pad_mux stall_guard cfg_ctrl evt_fifo evt_arb
 FORMAL_UNITS_vox_fmon :=
-FORMAL_UNITS_vox_xchk :=
+FORMAL_UNITS_vox_xchk := xchk_compare xchk_bucket xchk_selftest xchk_core xchk_cfg_ctrl
 FORMAL_UNITS := $(FORMAL_UNITS_vox_scan) $(FORMAL_UNITS_vox_fmon) $(FORMAL_UNITS_vox_xchk)
 FORMAL_TASKS_tap_ctrl := prove
 FORMAL_TASKS_ir := len5 len3 len8
@@ -33,6 +33,15 @@ FORMAL_TASKS_stall_guard := trip trip_local no_trip no_trip_margin \
 FORMAL_TASKS_cfg_ctrl := n16 n20 n16_cover
 FORMAL_TASKS_evt_fifo := evt order order_cover
 FORMAL_TASKS_evt_arb := prove cover
+# vox_xchk: compare, bucket and self-test at 1 to 3 pins (abc pdr), cfg_ctrl
+# at 16 and 20 pins (k-induction), the checking core (skew line, compare,
+# bucket, self-test wired as in the top level) at 2 pins SKEW 2 and 1 pin
+# SKEW 0.
+FORMAL_TASKS_xchk_compare := n3 n1
+FORMAL_TASKS_xchk_bucket := n3
+FORMAL_TASKS_xchk_selftest := n3 n1
+FORMAL_TASKS_xchk_core := n2s2 n1s0
+FORMAL_TASKS_xchk_cfg_ctrl := n16 n20
 
 formal_runs = $(foreach u,$(1),$(addprefix $(u)_,$(FORMAL_TASKS_$(u))))
 

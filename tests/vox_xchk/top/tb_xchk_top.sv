@@ -13,7 +13,8 @@ module tb_xchk_top
     parameter logic [N_PINS-1:0] RESET_SAFE_O = '0,
     parameter logic [N_PINS-1:0] RESET_SAFE_OE = '0,
     parameter int RESET_MISMATCH_WEIGHT = 4,
-    parameter int RESET_FAULT_LIMIT = 32
+    parameter int RESET_FAULT_LIMIT = 32,
+    parameter int RESET_SELFTEST_PERIOD = 0
 );
 
   localparam int CLK_HALF = 5;
@@ -41,7 +42,8 @@ module tb_xchk_top
       .RESET_SAFE_O         (RESET_SAFE_O),
       .RESET_SAFE_OE        (RESET_SAFE_OE),
       .RESET_MISMATCH_WEIGHT(RESET_MISMATCH_WEIGHT),
-      .RESET_FAULT_LIMIT    (RESET_FAULT_LIMIT)
+      .RESET_FAULT_LIMIT    (RESET_FAULT_LIMIT),
+      .RESET_SELFTEST_PERIOD(RESET_SELFTEST_PERIOD)
   ) u_dut (
       .clk_sys    (clk_sys),
       .rst_sys    (rst_sys),
@@ -184,6 +186,7 @@ module tb_xchk_top
   int cfg_offer_pct = 100;
   int cfg_rand_pct = 0;  // chance per edge of a random word when the queue is empty
   int cfg_bad_pct = 20;
+  int cfg_period_pct = 0;  // share of random words that write SELFTEST_PERIOD
   int sink_pct = 100;
   int stall_left = 0;
   int last_cfg_hs_edge = -1;
@@ -192,7 +195,7 @@ module tb_xchk_top
   task automatic cfg_source();
     if (!s_cfg_valid) begin
       if (cfg_queue.size() == 0 && cfg_rand_pct > 0 && $urandom_range(999) < cfg_rand_pct)
-        cfg_queue.push_back(rand_cfg_word(N_PINS, cfg_bad_pct));
+        cfg_queue.push_back(rand_cfg_word(N_PINS, cfg_bad_pct, cfg_period_pct, 200));
       if (cfg_queue.size() > 0 && $urandom_range(99) < cfg_offer_pct) begin
         s_cfg_valid = 1'b1;
         s_cfg_data  = cfg_queue.pop_front();
@@ -220,6 +223,9 @@ module tb_xchk_top
   int n_cfg_err_seen[NUM_CODES];
   int st_pass_pin[N_PINS];
   int n_st_pass_pins = 0;
+  // Self-test source records seen on m_evt, in order (for the directed
+  // cases).
+  logic [31:0] st_seen[$];
 
   task automatic scoreboard_reset();
     for (int s = 0; s < NUM_SRC; s++) begin
@@ -241,6 +247,8 @@ module tb_xchk_top
     if (rec[31:28] == REC_CFG_ERROR && rec[19:0] < NUM_CODES) n_cfg_err_seen[rec[19:0]]++;
     // PASS records per pin, from the DUT's stream.
     if (rec[31:28] == REC_ST_PASS && int'(rec[15:8]) < N_PINS) st_pass_pin[rec[15:8]]++;
+    if (src == SRC_SELFTEST || rec[31:28] == REC_READBACK || rec[31:28] == REC_CFG_ERROR)
+      st_seen.push_back(rec);
     foreach (cand[src][c]) begin
       int i = cand[src][c];
       if (i < made_list[src].size() && made_list[src][i] == plain) head_match = 1'b1;
@@ -282,6 +290,12 @@ module tb_xchk_top
   logic [N_PINS-1:0] prev_b_o, prev_b_oe, prev_out_o, prev_out_oe;
   bit prev_fault = 1'b0;
   int since_rst_edge = 0;
+  int n_mismatch_inject = 0;
+  // Self-test starts by the model, with their edge and pin; the last edge
+  // that sampled rst_sys.
+  int sw_start_edge[$], sw_start_pin[$], cmd_start_edge[$];
+  int last_rst_edge = -1;
+  int last_commit_edge = -1;
 
   task automatic close_latch_epoch();
     if (model_latch_edge >= 0 || dut_rise_edge >= 0) begin
@@ -371,8 +385,20 @@ module tb_xchk_top
            model.evt_d
            ));
     end
+    // The injector's mask against the model's (one pin or none).
+    if (u_dut.inject_mask !== model_mask(model.inject_pin)) begin
+      n_mismatch_inject++;
+      fail($sformatf("inject_mask=%h, model pin %0d", u_dut.inject_mask, model.inject_pin));
+    end
+    if (model.e_sweep_start) begin
+      sw_start_edge.push_back(cycles);
+      sw_start_pin.push_back(model.e_start_pin);
+    end
+    if (model.e_cmd_start) cmd_start_edge.push_back(cycles);
+    if (model.cfg.last_commit) last_commit_edge = cycles;
     if (rst_sys) begin
       n_resets++;
+      last_rst_edge  = cycles;
       since_rst_edge = 0;
       n_post_reset_checks++;
       if (out_o !== RESET_SAFE_O || out_oe !== RESET_SAFE_OE) n_post_reset_not_safe++;
@@ -414,6 +440,12 @@ module tb_xchk_top
     prev_out_oe = out_oe;
     prev_fault = fault && !rst_sys;
   endtask
+
+  function automatic logic [N_PINS-1:0] model_mask(input int pin);
+    logic [N_PINS-1:0] m = '0;
+    if (pin >= 0) m[pin] = 1'b1;
+    return m;
+  endfunction
 
   // ------------------------------------------------------------------ utilities
   task automatic run(input int n);
@@ -606,11 +638,13 @@ module tb_xchk_top
   endtask
 
   // Self-test of every pin while the channels agree; another pin
-  // disagreeing at the injection edge fails and latches; the blind spot; a
-  // self-test while latched.
+  // disagreeing at the injected compare neither fails nor passes the
+  // self-test (it passes on its own pin, bit 2 set) and is counted; the rate
+  // bound; the blind spot; a self-test while latched.
   task automatic test_selftest();
     int h, k, other, pass_before;
     int n_flood_injections = 0, last_inject = -1, min_inject_gap = 1000000;
+    int n_other_trials = 0, n_other_passed = 0, n_other_model_ok = 0;
     logic [31:0] seen[$];
     do_reset(2);
     chg_pct = 30;
@@ -625,20 +659,49 @@ module tb_xchk_top
     cfg_flush();
     run(SELFTEST_BUSY_EDGES + 2);
     if (model.fault || fault) fail("self-tests on agreeing channels latched the fault");
-    // Another pin disagreeing at the injection edge h + 2.
-    k = $urandom_range(N_PINS - 1);
-    other = (k + 1 + $urandom_range(N_PINS - 2)) % N_PINS;
-    s_cfg_valid = 1'b1;
-    s_cfg_data = {IDX_SELFTEST, 16'd0, 8'(k)};
-    while (s_cfg_valid) begin
-      tick();
-      if (!s_cfg_valid) h = cycles - 1;
+    // Another pin disagreeing at the injected compare (edge h + 2): the
+    // self-test judges its own pin only, so it passes with value bit 2 set;
+    // the other pin goes safe (checked every edge) and the counter counts
+    // the compare (+W at h + 3); no fault from one disagreement.
+    for (int rep = 0; rep < 4; rep++) begin
+      drain_counter();
+      run(SELFTEST_BUSY_EDGES + 1);
+      k = $urandom_range(N_PINS - 1);
+      other = (k + 1 + $urandom_range(N_PINS - 2)) % N_PINS;
+      st_seen.delete();
+      s_cfg_valid = 1'b1;
+      s_cfg_data  = {IDX_SELFTEST, 16'd0, 8'(k)};
+      while (s_cfg_valid) begin
+        tick();
+        if (!s_cfg_valid) h = cycles - 1;
+      end
+      if (rep % 2 == 0) sched_o[h+2] = 1 << other;
+      else sched_oe[h+2] = 1 << other;
+      run(2);  // through edge h + 2
+      tick();  // edge h + 3: check and count
+      n_other_trials++;
+      if (model.e_st_check && model.e_st_pass && model.e_st_other && model.e_disc &&
+          model.count == model.cfg.act_w)
+        n_other_model_ok++;
+      run(8);
+      if (st_seen.size() == 1 && st_seen[0][31:28] == REC_ST_PASS && st_seen[0][2] &&
+          !st_seen[0][3] && int'(st_seen[0][15:8]) == k && !fault)
+        n_other_passed++;
+      else
+        fail($sformatf(
+             "self-test of pin %0d with pin %0d disagreeing: %0d records, first %h",
+             k,
+             other,
+             st_seen.size(),
+             st_seen.size() ? st_seen[0] : 32'd0
+             ));
     end
-    sched_o[h+2] = 1 << other;
-    run(6);
-    if (!model.fault || !fault || model.cause[1] != 1'b1)
-      fail("a self-test with another pin disagreeing did not latch the fault (cause self-test)");
-    else $display("FIGURE top_selftest_other_pin_disagreeing_latches value=1 target=1");
+    $display("FIGURE top_selftest_other_pin_disagreeing_passes_with_bit2 value=%0d/%0d target=all",
+             n_other_passed, n_other_trials);
+    $display("FIGURE top_selftest_other_pin_disagreeing_counted value=%0d/%0d target=all",
+             n_other_model_ok, n_other_trials);
+    if (n_other_model_ok != n_other_trials)
+      fail("the model did not count another pin's disagreement at the injected compare");
     // Rate bound: SELFTEST words on pin k without a gap while pin k really
     // disagrees on every edge: injections at least SELFTEST_PERIOD edges
     // apart, and the real disagreement still latches the fault.
@@ -844,6 +907,8 @@ module tb_xchk_top
     run(SKEW + 6);
     cfg_queue.push_back({IDX_COMMIT, 24'd0});
     cfg_flush();
+    // The refusal's record must leave m_evt before the rst_sys below.
+    while (model.evt_v) tick();
     // Random words, a third of them rejected, with the sink stalling.
     do_reset(2);
     cfg_bad_pct = 35;
@@ -887,9 +952,12 @@ module tb_xchk_top
   // Back-pressure: long and random sink stalls while records are made fast.
   task automatic test_backpressure();
     int w, h, k, other, drops_before;
-    // Directed: a MISMATCH dropped at the edge a failed self-test latches the
-    // fault; the FAULT record takes the lost flag. The sink stalls while two
-    // first disagreements fill the output register and the MISMATCH slot.
+    // Directed: a MISMATCH dropped at the edge that latches the fault; the
+    // FAULT record takes the lost flag. The sink stalls while two first
+    // disagreements fill the output register and the MISMATCH slot; then a
+    // COMMIT makes L = W, so that the next first disagreement latches at the
+    // edge that makes its MISMATCH. (A self-test on its own pin cannot fail
+    // in a working block, so the limit latches here.)
     for (int rep = 0; rep < 3; rep++) begin
       do_reset(2);
       quiet_channels(SKEW + 4);
@@ -903,14 +971,18 @@ module tb_xchk_top
       run(4);
       sched_oe[cycles+1] = 1 << other;
       run(4);
-      s_cfg_valid = 1'b1;
-      s_cfg_data  = {IDX_SELFTEST, 16'd0, 8'(k)};
-      while (s_cfg_valid) begin
+      w = $urandom_range(8, 1);
+      cfg_queue.push_back({IDX_WEIGHT, 16'd0, 8'(w)});
+      cfg_queue.push_back({IDX_LIMIT, 8'd0, 16'(w)});
+      cfg_queue.push_back({IDX_COMMIT, 24'd0});
+      h = 0;
+      while ((model.cfg.act_l != w || cfg_queue.size() > 0 || s_cfg_valid) && h < 100) begin
         tick();
-        if (!s_cfg_valid) h = cycles - 1;
+        h++;
       end
-      sched_o[h+2] = 1 << other;
-      run(6);
+      drain_counter();
+      sched_o[cycles+1] = 1 << k;
+      run(4);
       if (!model.fault || !model.flt_v || !model.flt_d[27] || model.mis_v == 1'b0)
         fail("directed same-edge drop: the model has no FAULT record with lost");
       if (model.drops[SRC_BUCKET] == drops_before || model.lost_b)
@@ -944,6 +1016,191 @@ module tb_xchk_top
     if (model.drops[SRC_BUCKET] + model.drops[SRC_SELFTEST] == 0) fail("no record was dropped");
   endtask
 
+  // ------------------------------------------------------------------ sweep
+  task automatic commit_period(input int period);
+    cfg_queue.push_back({IDX_PERIOD, 8'd0, 16'(period)});
+    cfg_queue.push_back({IDX_COMMIT, 24'd0});
+    cfg_flush();
+  endtask
+
+  // Sweep starts since index from: at edges first, first + P, ... on pins
+  // first_pin, first_pin + 1, ... (mod N_PINS); counts the misses.
+  function automatic int sweep_schedule_misses(input int from, input int first, input int period,
+                                               input int first_pin);
+    int bad = 0;
+    for (int i = from; i < sw_start_edge.size(); i++) begin
+      if (sw_start_edge[i] != first + (i - from) * period) bad++;
+      if (sw_start_pin[i] != (first_pin + i - from) % N_PINS) bad++;
+    end
+    return bad;
+  endfunction
+
+  // The hardware sweep: starts at r + P, r + 2P, ... on pins 0, 1, ... with
+  // no software; SWEEP records with the count, READ of 0x33 and of 0x22;
+  // commanded SELFTEST words refused with code 7 while the sweep is due or
+  // the injector busy, the sweep delayed by at most 6 edges; P = 7 refuses
+  // every SELFTEST; a lower P due at once; P = 0 stops it and the sweep pin
+  // resumes; the sweep while latched; rst_sys restarts it from pin 0.
+  task automatic test_sweep();
+    int period, from, first, bad, n_sweep_rec, last_count, gap_max, n_cmd_ok, refused_before;
+    int n_pins_tested, x, pin_before, n_st7;
+    int tested[N_PINS];
+    // From reset, with the reset period (only where it is nonzero).
+    if (RESET_SELFTEST_PERIOD != 0) begin
+      do_reset(2);
+      chg_pct = 30;
+      from = sw_start_edge.size();
+      run(2 * N_PINS * RESET_SELFTEST_PERIOD + 20);
+      bad = sweep_schedule_misses(from, last_rst_edge + RESET_SELFTEST_PERIOD,
+                                  RESET_SELFTEST_PERIOD, 0);
+      $display(
+          "FIGURE top_sweep_reset_period_schedule_misses value=%0d (%0d starts, P=%0d) target=0",
+          bad, sw_start_edge.size() - from, RESET_SELFTEST_PERIOD);
+      if (bad != 0 || sw_start_edge.size() - from < 2 * N_PINS)
+        fail("sweep from the reset period off its schedule");
+    end
+    // A committed period, no commands: every pin once in N_PINS x P edges.
+    do_reset(2);
+    chg_pct = 30;
+    quiet_channels(SKEW + 4);
+    period = 14 + $urandom_range(20);
+    from   = sw_start_edge.size();
+    st_seen.delete();
+    commit_period(period);
+    // Wait counts from the reset edge r, so with the commit applied at edge
+    // x the first start is at r + P, or at x + 1 if that is later.
+    x = last_commit_edge;
+    first = (x + 1 > last_rst_edge + period) ? x + 1 : last_rst_edge + period;
+    for (int p = 0; p < N_PINS; p++) tested[p] = 0;
+    run(3 * N_PINS * period + 10);
+    bad = sweep_schedule_misses(from, first, period, 0);
+    if (sw_start_edge.size() - from < 3 * N_PINS) bad++;
+    for (int i = from; i < sw_start_edge.size(); i++)
+      if (sw_start_edge[i] < sw_start_edge[from] + N_PINS * period) tested[sw_start_pin[i]]++;
+    n_pins_tested = 0;
+    for (int p = 0; p < N_PINS; p++) if (tested[p] == 1) n_pins_tested++;
+    $display("FIGURE top_sweep_every_pin_once_in_N_times_P value=%0d/%0d (P=%0d) target=all",
+             n_pins_tested, N_PINS, period);
+    $display("FIGURE top_sweep_schedule_misses value=%0d (%0d starts) target=0", bad,
+             sw_start_edge.size() - from);
+    if (bad != 0 || n_pins_tested != N_PINS) fail("sweep schedule or pin order wrong");
+    // SWEEP records: counts 1, 2, 3 in order, tag 0; no SELFTEST record for
+    // a passing sweep check.
+    n_sweep_rec = 0;
+    last_count  = 0;
+    foreach (st_seen[i]) begin
+      if (st_seen[i][31:28] == REC_SWEEP) begin
+        n_sweep_rec++;
+        if (int'(st_seen[i][19:0]) != last_count + 1 || st_seen[i][26:20] != 0)
+          fail($sformatf("SWEEP record %h after count %0d", st_seen[i], last_count));
+        last_count = int'(st_seen[i][19:0]);
+      end else if (st_seen[i][31:28] == REC_ST_PASS || st_seen[i][31:28] == REC_ST_FAIL)
+        fail($sformatf("a passing sweep check made record %h", st_seen[i]));
+    end
+    $display("FIGURE top_sweep_records value=%0d (counts 1 to %0d) target=3", n_sweep_rec,
+             last_count);
+    if (n_sweep_rec != 3) fail("not one SWEEP record per completed sweep");
+    // READ of the sweep count and of the period, active and shadow.
+    cfg_queue.push_back({8'h80 + IDX_SWEEP_COUNT, 24'd0});
+    cfg_queue.push_back({8'h80 + IDX_PERIOD, 24'd0});
+    cfg_queue.push_back({8'hC0 + IDX_PERIOD, 24'd0});
+    cfg_queue.push_back({IDX_PERIOD, 24'd0});
+    cfg_queue.push_back({8'hC0 + IDX_PERIOD, 24'd0});
+    cfg_queue.push_back({IDX_DISCARD, 24'd0});
+    cfg_flush();
+    // Commanded SELFTEST words at random times: each is refused with code 7
+    // while the sweep is due or the injector busy, else passes; the sweep
+    // is delayed by at most 6 edges.
+    from = sw_start_edge.size();
+    refused_before = model.cfg.code_count[ERR_SELFTEST_BUSY];
+    n_cmd_ok = cmd_start_edge.size();
+    for (int i = 0; i < 40 * period; i++) begin
+      if (cfg_queue.size() == 0 && $urandom_range(99) < 30)
+        cfg_queue.push_back({IDX_SELFTEST, 16'd0, 8'($urandom_range(N_PINS - 1))});
+      tick();
+    end
+    cfg_flush();
+    gap_max = 0;
+    for (int i = from + 1; i < sw_start_edge.size(); i++)
+      if (sw_start_edge[i] - sw_start_edge[i-1] > gap_max)
+        gap_max = sw_start_edge[i] - sw_start_edge[i-1];
+    n_st7 = model.cfg.code_count[ERR_SELFTEST_BUSY] - refused_before;
+    n_cmd_ok = cmd_start_edge.size() - n_cmd_ok;
+    $display("FIGURE top_sweep_with_commands_max_start_gap value=%0d (P=%0d) target=<=%0d",
+             gap_max, period, period + SELFTEST_BUSY_EDGES);
+    $display("INFO sweep with commands: %0d commanded starts, %0d refused with code 7", n_cmd_ok,
+             n_st7);
+    if (gap_max > period + SELFTEST_BUSY_EDGES || gap_max < period)
+      fail("sweep start delayed beyond P + 6 by commanded self-tests");
+    if (n_cmd_ok == 0 || n_st7 == 0) fail("commanded self-tests beside the sweep not exercised");
+    // P = 7: the sweep takes every seventh edge; every SELFTEST is refused.
+    commit_period(SELFTEST_MIN_PERIOD);
+    run(SELFTEST_BUSY_EDGES + 2);
+    refused_before = model.cfg.code_count[ERR_SELFTEST_BUSY];
+    n_cmd_ok = cmd_start_edge.size();
+    for (int i = 0; i < 12; i++) begin
+      cfg_queue.push_back({IDX_SELFTEST, 16'd0, 8'($urandom_range(N_PINS - 1))});
+      cfg_flush();
+      run($urandom_range(7));
+    end
+    n_st7 = model.cfg.code_count[ERR_SELFTEST_BUSY] - refused_before;
+    $display("FIGURE top_sweep_p7_selftest_refused value=%0d/12 (code 7) target=all", n_st7);
+    if (n_st7 != 12 || cmd_start_edge.size() != n_cmd_ok) fail("a SELFTEST got through at P = 7");
+    // P = 0 stops new starts; the sweep pin keeps its value and resumes.
+    commit_period(0);
+    run(SELFTEST_BUSY_EDGES);
+    from = sw_start_edge.size();
+    pin_before = model.sweep_pin;
+    run(400);
+    if (sw_start_edge.size() != from) fail("the sweep started with P = 0");
+    // A lower P is due at once: wait has grown past it (commit at edge x,
+    // start at x + 1).
+    commit_period(20);
+    x = last_commit_edge;
+    run(2);
+    if (sw_start_edge.size() == from || sw_start_pin[from] != pin_before)
+      fail($sformatf(
+           "resumed sweep: %0d starts, pin %0d, expected pin %0d",
+           sw_start_edge.size() - from,
+           sw_start_edge.size() > from ? sw_start_pin[from] : -1,
+           pin_before
+           ));
+    else if (sw_start_edge[from] != x + 1)
+      fail($sformatf(
+           "a lower P not due at once: start at %0d, commit near %0d", sw_start_edge[from], x));
+    // While latched: the sweep goes on and its SWEEP records still come.
+    commit_limits(1, 1);
+    sched_o[cycles+1] = 1 << $urandom_range(N_PINS - 1);
+    run(SKEW + 6);
+    if (!fault) fail("no latch for the sweep-while-latched case");
+    from = sw_start_edge.size();
+    st_seen.delete();
+    run(N_PINS * 20 + 40);
+    n_sweep_rec = 0;
+    foreach (st_seen[i]) if (st_seen[i][31:28] == REC_SWEEP) n_sweep_rec++;
+    if (sw_start_edge.size() - from < N_PINS || n_sweep_rec == 0)
+      fail("the sweep stopped while the fault is latched");
+    // rst_sys restarts the sweep at pin 0 (and clears the count).
+    do_reset(1);
+    commit_period(15);
+    from = sw_start_edge.size();
+    run(60);
+    if (sw_start_edge.size() == from || sw_start_pin[from] != 0)
+      fail("the sweep did not restart at pin 0 after rst_sys");
+    cfg_queue.push_back({8'h80 + IDX_SWEEP_COUNT, 24'd0});
+    cfg_flush();
+    // Random traffic with the sweep on and random periods in the words.
+    fp_auto = 1'b1;
+    cfg_rand_pct = 100;
+    cfg_period_pct = 10;
+    sink_pct = 70;
+    run(6000);
+    stop_faults();
+    cfg_rand_pct   = 0;
+    cfg_period_pct = 0;
+    cfg_flush();
+  endtask
+
   // ------------------------------------------------------------------ main
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 0;
@@ -959,7 +1216,8 @@ module tb_xchk_top
             RESET_SAFE_OE
         ),
         RESET_MISMATCH_WEIGHT,
-        RESET_FAULT_LIMIT
+        RESET_FAULT_LIMIT,
+        RESET_SELFTEST_PERIOD
     );
     for (int i = 0; i < VHIST; i++) begin
       v_o_hist[i]  = rand_pins(50);
@@ -979,6 +1237,7 @@ module tb_xchk_top
       "badcfg": test_badcfg();
       "reset": test_reset();
       "backpressure": test_backpressure();
+      "sweep": test_sweep();
       default: fail({"unknown test ", test_name});
     endcase
     // Drain: sink ready, no new words, until the record path is empty.
@@ -1005,6 +1264,8 @@ module tb_xchk_top
         "INFO resets=%0d mismatches out=%0d fault=%0d ready=%0d evt=%0d unexpected=%0d lost_wrong=%0d",
         n_resets, n_mismatch_out, n_mismatch_fault, n_mismatch_ready, n_mismatch_evt, n_unexpected,
         n_lost_wrong);
+    $display("INFO inject mask mismatches=%0d sweep starts=%0d commanded starts=%0d",
+             n_mismatch_inject, model.n_sweep_starts, model.n_cmd_starts);
     if (n_agree_late != 0) fail("an agreeing change missed 1 + SKEW cycles");
     if (n_dis_not_safe != 0) fail("a disagreeing pin not safe after its compare edge");
     if (n_latch_offset_bad != 0) fail("fault latched at another edge than the model's");

@@ -1,8 +1,11 @@
 // Unit test of vox_xchk_bucket against the specification's discrepancy
-// counter and fault latch and its record path: a cycle model of the counter,
-// the latch and its cause, the MISMATCH and FAULT slots and the lost flag,
-// with random weights and limits, self-test failures, a random record sink
-// and rst_sys in operation, at 16 and 20 pins.
+// counter and fault latch and its record path: a cycle model of the counter
+// (disc_seen: mismatch_any or a flag outside the check mask), the latch and
+// its cause, the MISMATCH and FAULT slots and the lost flag, with random
+// weights and limits, self-test failures, a random record sink and rst_sys
+// in operation, at 16 and 20 pins. Inputs where the two paths into
+// disc_seen disagree break the bound checker's working-block rule; they are
+// tested on the whole block by unit-xchk_stuck and unit-xchk_bucket_pin0.
 
 module xchk_bucket_bench #(
     parameter int N_PINS = 16,
@@ -87,9 +90,15 @@ module xchk_bucket_bench #(
     return {rtype, lost, tag, value};
   endfunction
 
+  // The compare counts as disagreeing: the registered any-disagreement or a
+  // flag outside the self-test's check mask.
+  function automatic bit disc_seen();
+    return mismatch_any || (((diff_o | diff_oe) & ~check_mask) != '0);
+  endfunction
+
   // The latch decision for the present inputs (before the edge).
   function automatic int count_next();
-    if (mismatch_any) return (m_count + weight > COUNT_MAX) ? COUNT_MAX : m_count + weight;
+    if (disc_seen()) return (m_count + weight > COUNT_MAX) ? COUNT_MAX : m_count + weight;
     return (m_count == 0) ? 0 : m_count - 1;
   endfunction
 
@@ -119,10 +128,10 @@ module xchk_bucket_bench #(
       if (limit_hit && selftest_fail) n_latch_both++;
       else if (limit_hit) n_latch_limit++;
       else n_latch_selftest++;
-      if (limit_hit && !mismatch_any) n_latch_on_decrement++;
+      if (limit_hit && !disc_seen()) n_latch_on_decrement++;
     end
-    if (c_new == COUNT_MAX && m_count == COUNT_MAX && mismatch_any) n_saturated++;
-    mis_make = mismatch_any && m_count == 0 && !m_fault;
+    if (c_new == COUNT_MAX && m_count == COUNT_MAX && disc_seen()) n_saturated++;
+    mis_make = disc_seen() && m_count == 0 && !m_fault;
     // The record path: the offered slot is free again at the edge that
     // hands it over.
     take = (m_mis_valid || m_flt_valid) && m_rec_ready;
@@ -139,10 +148,17 @@ module xchk_bucket_bench #(
       more = 1'b0;
       for (int p = 0; p < N_PINS; p++) if (flagged[p] && p != pin) more = 1'b1;
       value = '0;
-      value[MISMATCH_O_DIFF_BIT] = diff_o[pin];
-      value[MISMATCH_OE_DIFF_BIT] = diff_oe[pin];
-      value[MISMATCH_A_O_BIT] = stage_b_o[pin] ^ diff_o[pin];
-      value[MISMATCH_A_OE_BIT] = stage_b_oe[pin] ^ diff_oe[pin];
+      if (pin < 0) begin
+        // Only mismatch_any: pin 0 with both flags 0.
+        pin = 0;
+        value[MISMATCH_A_O_BIT] = stage_b_o[0];
+        value[MISMATCH_A_OE_BIT] = stage_b_oe[0];
+      end else begin
+        value[MISMATCH_O_DIFF_BIT] = diff_o[pin];
+        value[MISMATCH_OE_DIFF_BIT] = diff_oe[pin];
+        value[MISMATCH_A_O_BIT] = stage_b_o[pin] ^ diff_o[pin];
+        value[MISMATCH_A_OE_BIT] = stage_b_oe[pin] ^ diff_oe[pin];
+      end
       value[MISMATCH_B_O_BIT] = stage_b_o[pin];
       value[MISMATCH_B_OE_BIT] = stage_b_oe[pin];
       value[MISMATCH_MORE_BIT] = more;

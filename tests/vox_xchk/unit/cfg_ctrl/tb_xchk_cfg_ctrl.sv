@@ -1,8 +1,10 @@
 // Unit test of vox_xchk_cfg_ctrl against the specification's configuration
 // section, through the config reference model: every word kind and reject
-// code, the lock on fault, poison, READ of every field, the self-test start,
-// s_cfg_ready, a random record sink and rst_sys in operation, at 16 pins
-// (parameter defaults) and 20 pins (nonzero reset values).
+// code, the lock on fault, poison, READ of every field (SELFTEST_PERIOD and
+// the sweep count too), the self-test start and its refusal while the
+// self-test is busy or the sweep due, s_cfg_ready, a random record sink and
+// rst_sys in operation, at 16 pins (parameter defaults) and 20 pins (nonzero
+// reset values, a nonzero reset period).
 
 module xchk_cfg_ctrl_bench
   import xchk_cfg_model_pkg::*;
@@ -12,6 +14,7 @@ module xchk_cfg_ctrl_bench
     parameter logic [N_PINS-1:0] RESET_SAFE_OE = '0,
     parameter int RESET_MISMATCH_WEIGHT = 4,
     parameter int RESET_FAULT_LIMIT = 32,
+    parameter int RESET_SELFTEST_PERIOD = 0,
     parameter int RUN_CYCLES = 60000
 ) (
     output bit done,
@@ -36,6 +39,8 @@ module xchk_cfg_ctrl_bench
   logic selftest_busy = 1'b0;
   logic [1:0] fault_cause = '0;
   logic [15:0] disc_count = '0;
+  logic [19:0] sweep_count = '0;
+  wire [15:0] sweep_period;
   wire [N_PINS-1:0] safe_o;
   wire [N_PINS-1:0] safe_oe;
   wire [7:0] weight;
@@ -52,7 +57,8 @@ module xchk_cfg_ctrl_bench
       .RESET_SAFE_O         (RESET_SAFE_O),
       .RESET_SAFE_OE        (RESET_SAFE_OE),
       .RESET_MISMATCH_WEIGHT(RESET_MISMATCH_WEIGHT),
-      .RESET_FAULT_LIMIT    (RESET_FAULT_LIMIT)
+      .RESET_FAULT_LIMIT    (RESET_FAULT_LIMIT),
+      .RESET_SELFTEST_PERIOD(RESET_SELFTEST_PERIOD)
   ) u_dut (
       .clk_sys       (clk_sys),
       .rst_sys       (rst_sys),
@@ -63,11 +69,13 @@ module xchk_cfg_ctrl_bench
       .force_safe    (force_safe),
       .fault_cause   (fault_cause),
       .disc_count    (disc_count),
+      .sweep_count   (sweep_count),
       .safe_o        (safe_o),
       .safe_oe       (safe_oe),
       .weight        (weight),
       .limit         (limit),
       .fault_level   (fault_level),
+      .sweep_period  (sweep_period),
       .selftest_start(selftest_start),
       .selftest_pin  (selftest_pin),
       .selftest_busy (selftest_busy),
@@ -111,6 +119,8 @@ module xchk_cfg_ctrl_bench
            model.act_l,
            model.fault_level()
            ));
+    if (int'(sweep_period) != model.act_p)
+      fail($sformatf("active SELFTEST_PERIOD %0d, model %0d", sweep_period, model.act_p));
     if (m_rec_valid !== model.rec_valid)
       fail($sformatf("m_rec_valid=%b, model %b", m_rec_valid, model.rec_valid));
     else if (m_rec_valid && m_rec_data !== model.rec_data)
@@ -150,7 +160,7 @@ module xchk_cfg_ctrl_bench
     end
     if (model.selftest_start(selftest_busy)) n_selftests++;
     model.edge_step(rst_sys, s_cfg_valid, s_cfg_data, taken, fault, force_safe, fault_cause,
-                    int'(disc_count), selftest_busy);
+                    int'(disc_count), selftest_busy, int'(sweep_count));
     if (rst_sys) begin
       reset_seen = 1'b1;
       commit_pending = 1'b0;
@@ -189,7 +199,7 @@ module xchk_cfg_ctrl_bench
   task automatic offer(input int pct, input int bad_pct);
     if (!s_cfg_valid && $urandom_range(99) < pct) begin
       s_cfg_valid = 1'b1;
-      s_cfg_data  = rand_cfg_word(N_PINS, bad_pct);
+      s_cfg_data  = rand_cfg_word(N_PINS, bad_pct, 8, 65535);
     end
   endtask
 
@@ -222,6 +232,7 @@ module xchk_cfg_ctrl_bench
       latch_next = 1'b1;
     end
     if ($urandom_range(3) == 0) disc_count = 16'($urandom);
+    if ($urandom_range(7) == 0) sweep_count = 20'($urandom);
   endtask
 
   task automatic do_reset(input int len);
@@ -240,8 +251,14 @@ module xchk_cfg_ctrl_bench
     real flow_rate;
     errors = 0;
     done = 1'b0;
-    model = new(N_PINS, 256'(RESET_SAFE_O), 256'(RESET_SAFE_OE), RESET_MISMATCH_WEIGHT,
-                RESET_FAULT_LIMIT);
+    model = new(
+        N_PINS,
+        256'(RESET_SAFE_O),
+        256'(RESET_SAFE_OE),
+        RESET_MISMATCH_WEIGHT,
+        RESET_FAULT_LIMIT,
+        RESET_SELFTEST_PERIOD
+    );
     do_reset(2);
     m_rec_ready = 1'b1;
     // Directed: a full shadow set, COMMIT, reads of every field.
@@ -276,6 +293,42 @@ module xchk_cfg_ctrl_bench
     send({IDX_LIMIT, 24'd300});
     send({IDX_COMMIT, 24'd0});
     send({8'hB0, 24'd0});
+    // SELFTEST_PERIOD: 0 and 7 .. 65535 legal, 1 .. 6 code 3, bits above 16
+    // code 2; the sweep count READ; 0x33 is read only (a write and a shadow
+    // READ are bad indices).
+    do_reset(1);
+    sweep_count = 20'hA5C3E;
+    send({8'h80 + IDX_SWEEP_COUNT, 24'd0});
+    send({8'h80 + IDX_PERIOD, 24'd0});
+    send({8'hC0 + IDX_PERIOD, 24'd0});
+    send({IDX_PERIOD, 24'd7});
+    send({8'hC0 + IDX_PERIOD, 24'd0});
+    send({IDX_COMMIT, 24'd0});
+    send({8'h80 + IDX_PERIOD, 24'd0});
+    send({IDX_PERIOD, 24'd65535});
+    send({IDX_COMMIT, 24'd0});
+    send({IDX_PERIOD, 24'd0});
+    send({IDX_COMMIT, 24'd0});
+    for (int v = 1; v < SELFTEST_MIN_PERIOD; v++) begin
+      send({IDX_PERIOD, 24'(v)});
+      send({IDX_DISCARD, 24'd0});
+    end
+    send({IDX_PERIOD, 24'h01_0007});
+    send({IDX_COMMIT, 24'd0});
+    send({IDX_SWEEP_COUNT, 24'd0});
+    send({IDX_DISCARD, 24'd0});
+    send({8'hC0 + IDX_SWEEP_COUNT, 24'd0});
+    send({IDX_DISCARD, 24'd0});
+    send({8'h80 + IDX_SWEEP_COUNT, 24'd1});
+    send({IDX_DISCARD, 24'd0});
+    // A refused COMMIT (locked) keeps a written period in the shadow.
+    send({IDX_PERIOD, 24'd300});
+    force_safe = 1'b1;
+    send({IDX_COMMIT, 24'd0});
+    force_safe = 1'b0;
+    send({8'hC0 + IDX_PERIOD, 24'd0});
+    send({IDX_COMMIT, 24'd0});
+    send({8'h80 + IDX_PERIOD, 24'd0});
     // Code 7: a SELFTEST while the self-test is busy; no poison, so the
     // next COMMIT is not refused as poisoned.
     do_reset(1);
@@ -356,7 +409,8 @@ module tb_xchk_cfg_ctrl;
       .RESET_SAFE_O         (20'h9_1234),
       .RESET_SAFE_OE        (20'hF_00FF),
       .RESET_MISMATCH_WEIGHT(7),
-      .RESET_FAULT_LIMIT    (300)
+      .RESET_FAULT_LIMIT    (300),
+      .RESET_SELFTEST_PERIOD(100)
   ) u_bench20 (
       .done  (done20),
       .errors(errors20)

@@ -3,7 +3,7 @@
 UNITS += xchk_compare
 VOX_XCHK_UNITS += xchk_compare
 xchk_compare_SRCS := $(wildcard rtl/vox_xchk_pin_compare.v) rtl/vox_xchk_compare.v \
-	rtl/checkers/vox_xchk_compare_chk.sv \
+	rtl/checkers/vox_xchk_compare_chk.sv rtl/checkers/vox_xchk_props_chk.sv \
 	tests/vox_xchk/unit/compare/tb_xchk_compare.sv
 xchk_compare_TOP := tb_xchk_compare
 xchk_compare_SEEDS := 1 2 20261218

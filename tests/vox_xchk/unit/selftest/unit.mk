@@ -3,6 +3,7 @@
 UNITS += xchk_selftest
 VOX_XCHK_UNITS += xchk_selftest
 xchk_selftest_SRCS := rtl/vox_xchk_selftest.v rtl/checkers/vox_xchk_selftest_chk.sv \
+	rtl/checkers/vox_xchk_props_chk.sv \
 	tests/vox_xchk/unit/selftest/tb_xchk_selftest.sv
 xchk_selftest_TOP := tb_xchk_selftest
 xchk_selftest_SEEDS := 1 2 20261218
