@@ -16,7 +16,7 @@ FORMAL_TIMEOUT := 300
 # fails if it lists no unit.
 FORMAL_BLOCKS := vox_scan
 FORMAL_UNITS_vox_scan := tap_ctrl ir pad_mux stall_guard cfg_ctrl evt_fifo evt_arb
-FORMAL_UNITS_vox_fmon :=
+FORMAL_UNITS_vox_fmon := fmon_bundle_sync fmon_verdict
 FORMAL_UNITS_vox_xchk := xchk_compare xchk_bucket xchk_selftest xchk_core xchk_cfg_ctrl
 FORMAL_UNITS := $(FORMAL_UNITS_vox_scan) $(FORMAL_UNITS_vox_fmon) $(FORMAL_UNITS_vox_xchk)
 FORMAL_TASKS_tap_ctrl := prove
@@ -42,6 +42,11 @@ FORMAL_TASKS_xchk_bucket := n3
 FORMAL_TASKS_xchk_selftest := n3 n1
 FORMAL_TASKS_xchk_core := n2s2 n1s0
 FORMAL_TASKS_xchk_cfg_ctrl := n16 n20
+# vox_fmon: the bundle handshake with both clocks and resets free (resets of
+# at least 1 and at least 4 edges), the verdict unit from rst_ref and from any
+# state (upsets).
+FORMAL_TASKS_fmon_bundle_sync := prove prove_rst4 cover
+FORMAL_TASKS_fmon_verdict := prove upset cover
 
 formal_runs = $(foreach u,$(1),$(addprefix $(u)_,$(FORMAL_TASKS_$(u))))
 

@@ -6,3 +6,4 @@ rtl/checkers/vox_cfg_front_chk.sv
 rtl/checkers/vox_fmon_cfg_ctrl_chk.sv
 rtl/checkers/vox_evt_arb_chk.sv
 rtl/checkers/vox_fmon_chk.sv
+rtl/checkers/vox_fmon_props_chk.sv

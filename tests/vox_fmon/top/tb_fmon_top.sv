@@ -10,6 +10,7 @@ module tb_fmon_top;
   localparam int P_WINDOW = 250;
   localparam int P_LOW = 3800;
   localparam int P_HIGH = 4200;
+  localparam int P_PERIOD = 0;
   localparam int RT = 16;
   localparam int SPR = 16;
   localparam int COUNT_MAX = (1 << 20) - 1;
@@ -23,10 +24,9 @@ module tb_fmon_top;
   localparam longint SYS_HALF_NOM = 1250;
   localparam longint T_SYS_NOM = 2 * SYS_HALF_NOM;
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
-  // Integration requirements: resets held at least 4 cycles of their clock.
+  // Integration requirements: resets held at least 4 cycles of their clock,
+  // in any order.
   localparam int RST_MIN = 4;
-  // Power-up: clk_ref edges in rst_ref before rst_sys may count down.
-  localparam int PWR_REF_EDGES = 3;
   localparam int RST_MAX = 12;
   // Record types (doc/vox_fmon.rst, Events).
   localparam int T_LOW = 1;
@@ -44,6 +44,7 @@ module tb_fmon_top;
   localparam int IDX_LOW = 8'h00;
   localparam int IDX_HIGH = 8'h01;
   localparam int IDX_WINDOW = 8'h02;
+  localparam int IDX_PERIOD = 8'h03;
   localparam int IDX_STATUS = 8'h10;
   localparam int IDX_LATEST = 8'h11;
   localparam int IDX_COMMITS = 8'h12;
@@ -210,8 +211,9 @@ module tb_fmon_top;
     int low;
     int high;
     int window;
+    int period;
   } set_t;
-  localparam set_t PARAM_SET = '{low: P_LOW, high: P_HIGH, window: P_WINDOW};
+  localparam set_t PARAM_SET = '{low: P_LOW, high: P_HIGH, window: P_WINDOW, period: P_PERIOD};
   set_t cfg_active = PARAM_SET;
   set_t cfg_shadow = PARAM_SET;
   bit cfg_poisoned = 1'b0;
@@ -231,6 +233,13 @@ module tb_fmon_top;
   int judged_vmax = -1;
   longint clear_fall_until = -1;
   bit stale_model = 1'b1;
+  // Periodic self-test: judged windows since the last self-test, and the
+  // self-tests run since rst_ref (STATUS); -1 where the model cannot know.
+  int model_period_count = 0;
+  int model_st_count = 0;
+  longint last_st_t = 0;
+  int n_st_expected = 0;
+  int n_st_periodic = 0;
 
   // ------------------------------------------------------------------ expected records
   typedef struct {
@@ -268,6 +277,21 @@ module tb_fmon_top;
 
   int n_records = 0;
   int n_lost_marked = 0;
+  // rst_sys intervals [rise, fall]: the record FIFO's write side is in reset
+  // for certain from two clk_sys cycles after the rise to the fall, and may be
+  // until a few clk_ref cycles after it (Resets, Events).
+  longint sysrst_s[$];
+  longint sysrst_e[$];
+  longint sysrst_half[$];
+  // A record refused for certain during the write-side reset: the first
+  // record written after it must carry lost.
+  bit lost_due = 1'b0;
+  longint lost_due_t = -1;
+  int n_refused_certain = 0;
+  int n_lost_after_refusal = 0;
+  int n_lost_unexplained = 0;
+  longint prev_ref_tw = 0;
+
   int n_dropped_mandatory = 0;
   int n_cfg_records = 0;
   bit lost_expected_possible = 1'b0;
@@ -413,7 +437,24 @@ module tb_fmon_top;
               $sformatf(
               "record %08h written at %0t carries lost but nothing expected was dropped", r.data, tw
               ));
+        if (!lost_expected_possible && !sysrst_touches(prev_ref_tw, tw)) n_lost_unexplained++;
       end
+      if (lost_due && tw > lost_due_t) begin
+        // Events: a record refused while the FIFO's write side is in reset
+        // sets lost in the first record written after it.
+        if (!sysrst_starts_in(lost_due_t, tw)) begin
+          if (!r.data[27])
+            fail($sformatf(
+                 "record %08h written at %0t: no lost after a record refused at %0t in the FIFO's write-side reset",
+                 r.data,
+                 tw,
+                 lost_due_t
+                 ));
+          else n_lost_after_refusal++;
+        end
+        lost_due = 1'b0;
+      end
+      prev_ref_tw = tw;
       for (int i = 0; i < found; i++) begin
         if (ref_exp[i].mandatory) begin
           if (r.data[27]) n_dropped_mandatory++;
@@ -482,6 +523,7 @@ module tb_fmon_top;
     longint t_end;
     set_t set;
     longint n;
+    int judge_period;  // SELFTEST_PERIOD active at this window's JUDGE
   } win_t;
   win_t open_win;
   bit win_open = 1'b0;
@@ -518,6 +560,12 @@ module tb_fmon_top;
       win_open = 1'b0;
       epoch_k = 0;
       stale_model = 1'b1;
+      model_period_count = 0;
+      model_st_count = 0;
+      last_st_t = $time;
+      // rst_ref clears the lost flag: a refusal before it is reported by
+      // RESTART, not by lost.
+      lost_due = 1'b0;
       // The resync brings cfg_ctrl's active set at the first boundary.
       ref_pending = 1'b1;
       ref_pending_set = cfg_active;
@@ -555,7 +603,6 @@ module tb_fmon_top;
     win_t w = open_win;
     w.t_end = $time;
     w.n = sys_edges - win_edges_start;
-    closed_q.push_back(w);
     n_boundaries++;
     if (trace)
       $display("TRACE boundary %0d at %0t n=%0d fault=%b", n_boundaries, $time, w.n, fault);
@@ -571,6 +618,9 @@ module tb_fmon_top;
                              mask: 32'hFFFF_FFFF, mandatory: 1'b1});
       end
     end
+    // A SELFTEST_PERIOD applied here counts from this window's JUDGE on.
+    w.judge_period = ref_active.period;
+    closed_q.push_back(w);
     open_window($time, ref_active.window);
   endtask
 
@@ -613,6 +663,24 @@ module tb_fmon_top;
     rst_ref_sampled = rst_ref;
   end
 
+  // Some rst_sys interval, widened by the write side's release, meets (s, e].
+  function automatic bit sysrst_touches(input longint s, input longint e);
+    foreach (sysrst_s[i]) if (sysrst_s[i] <= e && sysrst_e[i] + 6 * T_REF > s) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit sysrst_starts_in(input longint s, input longint e);
+    foreach (sysrst_s[i]) if (sysrst_s[i] > s && sysrst_s[i] <= e) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The write interval [s, e] lies where the write side is in reset for
+  // certain.
+  function automatic bit wr_reset_certain(input longint s, input longint e);
+    foreach (sysrst_s[i]) if (sysrst_s[i] + 6 * sysrst_half[i] < s && e < sysrst_e[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic push_ref(input exp_t e);
     // Records written while the FIFO's write side is in reset are dropped
     // without lost.
@@ -628,6 +696,20 @@ module tb_fmon_top;
           e.t_hi = e.t + 3 * T_REF;
         end
       endcase
+    end
+    // A LOSS is written at its timeout edge exactly; others somewhere in
+    // their interval.
+    if (e.kind == EXP_VERDICT && e.allow_loss && !e.allow_low && !e.allow_high
+        && e.t_lo == e.t && wr_reset_certain(
+            e.t_lo - T_REF, e.t_lo + T_REF
+        ) || e.kind != EXP_VERDICT && wr_reset_certain(
+            e.t_lo, e.t_hi
+        )) begin
+      e.mandatory = 1'b0;
+      n_refused_certain++;
+      if (!lost_due) lost_due_t = e.t_lo + T_REF;
+      lost_due = 1'b1;
+      if (trace) $display("TRACE refused in the write-side reset: %s", exp_str(e));
     end
     if (trace) $display("TRACE expect %s", exp_str(e));
     ref_exp.push_back(e);
@@ -699,17 +781,7 @@ module tb_fmon_top;
       end
       judged_vmin = nmin;
       judged_vmax = nmax;
-      if (model_armed != 0) begin
-        exp_t s = exp_blank(EXP_SELFTEST, w.t_end);
-        s.vmin = nmin;
-        s.vmax = nmax;
-        s.low = w.set.low;
-        s.high = w.set.high;
-        s.win = w.id;
-        s.mandatory = (model_armed == 1);
-        push_ref(s);
-        model_armed = 0;
-      end
+      selftest_model(w, nmin, nmax, 1'b1);
     end else begin
       // A window touched by a stop or by rst_sys: any verdict may come.
       e.allow_low  = 1'b1;
@@ -722,14 +794,7 @@ module tb_fmon_top;
       judged_vmin = -1;
       judged_vmax = -1;
       verdict_possible = 1'b1;
-      if (model_armed != 0) begin
-        exp_t s = exp_blank(EXP_SELFTEST, w.t_end);
-        s.low = w.set.low;
-        s.high = w.set.high;
-        s.mandatory = 1'b0;
-        push_ref(s);
-        model_armed = UNKNOWN;
-      end
+      selftest_model(w, -1, -1, 1'b0);
     end
     // A fault rise must come from a window that allows a verdict.
     if (unexplained_rise >= 0) begin
@@ -738,6 +803,47 @@ module tb_fmon_top;
         unexplained_rise = -1;
       else if (unexplained_rise <= w.t_end)
         fail($sformatf("fault rose at %0t with no verdict due", unexplained_rise));
+    end
+  endtask
+
+  // Self-test after a window's JUDGE (Self-test): armed by SELFTEST or due
+  // by the period count; one self-test serves both. judged: the window is
+  // judged for certain (else it may or may not be).
+  task automatic selftest_model(input win_t w, input int vmin, input int vmax, input bit judged);
+    bit due_certain;
+    bit due_possible;
+    bit ran_certain;
+    bit ran_possible;
+    due_certain = w.judge_period != 0 && model_period_count >= 0
+        && model_period_count >= w.judge_period - 1;
+    due_possible = w.judge_period != 0 && (model_period_count < 0
+        || model_period_count >= w.judge_period - 1);
+    ran_certain = judged && (model_armed == 1 || due_certain);
+    ran_possible = model_armed != 0 || due_possible;
+    if (ran_possible) begin
+      exp_t s = exp_blank(EXP_SELFTEST, w.t_end);
+      s.vmin = vmin;
+      s.vmax = vmax;
+      s.low = w.set.low;
+      s.high = w.set.high;
+      s.win = w.id;
+      s.mandatory = ran_certain;
+      push_ref(s);
+      last_st_t = w.t_end;
+    end
+    if (ran_certain) begin
+      n_st_expected++;
+      if (model_armed != 1) n_st_periodic++;
+      model_period_count = 0;
+      if (model_st_count >= 0) model_st_count = (model_st_count + 1) % 256;
+      model_armed = 0;
+    end else if (ran_possible) begin
+      model_period_count = -1;
+      model_st_count = -1;
+      model_armed = judged ? 0 : UNKNOWN;
+    end else if (w.judge_period != 0) begin
+      if (!judged) model_period_count = -1;
+      else if (model_period_count >= 0) model_period_count++;
     end
   endtask
 
@@ -784,7 +890,8 @@ module tb_fmon_top;
     case (f)
       0: return s.low;
       1: return s.high;
-      default: return s.window;
+      2: return s.window;
+      default: return s.period;
     endcase
   endfunction
 
@@ -796,7 +903,7 @@ module tb_fmon_top;
     if (idx[7]) begin
       int f = int'(idx[5:0]);
       bit shadow = idx[6];
-      bit is_set = f <= 2;
+      bit is_set = f <= 3;
       bit is_ro = f >= 8'h10 && f <= 8'h12;
       if (!(is_set || (is_ro && !shadow))) cfg_error(idx, 1);
       else if (val != 0) cfg_error(idx, 2);
@@ -819,6 +926,9 @@ module tb_fmon_top;
         if (val[23:16] != 0 || int'(val) > WINDOW_MAX) cfg_error(idx, 2);
         else if (int'(val) < WINDOW_MIN) cfg_error(idx, 3);
         else cfg_shadow.window = int'(val);
+        IDX_PERIOD:
+        if (val[23:16] != 0) cfg_error(idx, 2);
+        else cfg_shadow.period = int'(val);
         IDX_COMMIT:
         if (val != 0) cfg_error(idx, 2);
         else if (cfg_poisoned) begin
@@ -852,12 +962,19 @@ module tb_fmon_top;
   endtask
 
   bit status_steady = 1'b0;  // set by scenarios that read STATUS at steady points
+  int n_st_status_checked = 0;
 
   task automatic expect_status(input logic [7:0] idx);
     logic [19:0] v = '0;
-    logic [19:0] m = 20'hF_FFC0;  // bits 19:6 read 0
+    logic [19:0] m = 20'hF_C000;  // bits 19:14 read 0
     v[2] = cfg_poisoned;
     m[2] = 1'b1;
+    // The self-test count once no self-test or rst_ref is in flight.
+    if (model_st_count >= 0 && $time > last_st_t + longint'(RT + 8) * T_REF) begin
+      v[13:6] = 8'(model_st_count);
+      m[13:6] = 8'hFF;
+      n_st_status_checked++;
+    end
     if (model_fault != UNKNOWN) begin
       v[0] = 1'(model_fault);
       m[0] = 1'b1;
@@ -946,6 +1063,9 @@ module tb_fmon_top;
     dist_s.push_back($time);
     dist_e.push_back(NEVER);
     open_dist = dist_s.size() - 1;
+    sysrst_s.push_back($time);
+    sysrst_e.push_back(NEVER);
+    sysrst_half.push_back(sys_half);
     // Records on their way to m_evt are cleared by rst_sys.
     foreach (ref_exp[i]) ref_exp[i].mandatory = 1'b0;
     foreach (cfg_exp[i]) cfg_exp[i].mandatory = 1'b0;
@@ -953,10 +1073,18 @@ module tb_fmon_top;
     repeat (cycles) @(posedge clk_sys);
     #1;
     rst_sys = 1'b0;
+    sysrst_e[sysrst_e.size()-1] = $time;
     cfg_active = PARAM_SET;
     cfg_shadow = PARAM_SET;
     cfg_poisoned = 1'b0;
     commit_count = 0;
+    commits_in_flight = 0;
+    // Resets: after rst_sys cfg_ctrl resyncs the parameter set, applied at
+    // a boundary once the command bundle has carried it.
+    ref_pending = 1'b1;
+    ref_pending_set = PARAM_SET;
+    ref_pending_is_commit = 1'b0;
+    ref_pending_from = $time + 8 * T_REF;
     // The record FIFO's write side leaves reset a few clk_ref cycles later.
     dist_e[open_dist] = $time + 6 * T_REF;
     hold_records_optional($time + 8 * T_REF);
@@ -1148,6 +1276,7 @@ module tb_fmon_top;
     cfg_send({IDX_LOW[7:0], 4'h0, 20'(s.low)});
     cfg_send({IDX_HIGH[7:0], 4'h0, 20'(s.high)});
     cfg_send({IDX_WINDOW[7:0], 8'h0, 16'(s.window)});
+    if (s.period != cfg_shadow.period) cfg_send({IDX_PERIOD[7:0], 8'h0, 16'(s.period)});
     cfg_send({8'hC0, 24'h0});
     cfg_send({8'hC1, 24'h0});
     cfg_send({8'hC2, 24'h0});
@@ -1218,20 +1347,46 @@ module tb_fmon_top;
     wait_ref(20);
   endtask
 
-  localparam int RESET_EVENTS = 8;
+  localparam int RESET_EVENTS = 12;
   int n_recoveries = 0;
   task automatic scenario_reset();
     set_t s;
     for (int ev = 0; ev < RESET_EVENTS; ev++) begin
       wait_windows(2);
       wait_ref(int'($urandom_range(0, P_WINDOW - 1)));
-      case (ev % 4)
+      case (ev % 6)
         0: begin
           pulse_rst_ref(int'($urandom_range(RST_MIN, 20)));
           wait_ref(2);
           if (fault !== 1'b1) fail("fault low after rst_ref");
         end
         1: pulse_rst_sys(int'($urandom_range(RST_MIN, 40)));
+        4: begin
+          // Overlapping resets, rst_sys first: rst_ref rises while rst_sys
+          // holds, and ends before or after it.
+          fork
+            pulse_rst_sys(int'($urandom_range(2, 30)) * SPR);
+            begin
+              wait_ref(1);
+              pulse_rst_ref(int'($urandom_range(RST_MIN, 40)));
+            end
+          join
+          wait_ref(2);
+          if (fault !== 1'b1) fail("fault low after overlapping rst_sys then rst_ref");
+        end
+        5: begin
+          // Overlapping resets, rst_ref first: rst_sys rises while rst_ref
+          // holds, and ends before or after it.
+          fork
+            pulse_rst_ref(int'($urandom_range(RST_MIN + 4, 30)));
+            begin
+              wait_ref(int'($urandom_range(1, 3)));
+              pulse_rst_sys(int'($urandom_range(RST_MIN, 60 * SPR)));
+            end
+          join
+          wait_ref(2);
+          if (fault !== 1'b1) fail("fault low after overlapping rst_ref then rst_sys");
+        end
         2: begin
           // A bad clock, then rst_ref: fault stays high (fail-safe) until
           // the CLEAR after an in-range window.
@@ -1243,10 +1398,11 @@ module tb_fmon_top;
           wait_ref(2);
           if (fault !== 1'b1) fail("fault low after rst_ref");
         end
-        default: begin
+        3: begin
           // rst_sys across a boundary for longer than the timeout: LOSS.
           pulse_rst_sys(P_WINDOW * SPR + int'($urandom_range(0, 2000)));
         end
+        default: ;
       endcase
       wait_windows(3);
       command(IDX_CLEARCMD);
@@ -1277,6 +1433,103 @@ module tb_fmon_top;
     wait_windows(4);
     command(IDX_CLEARCMD);
     wait_ref(20);
+  endtask
+
+  // Records refused while rst_sys holds the record FIFO's write side in
+  // reset (Events): a LOSS (rst_sys held across a boundary and its timeout),
+  // two LOSSes, a RESTART (rst_ref inside the rst_sys hold), or a LOSS and
+  // then clk_sys stopped just after the release, so that the next record is
+  // a LOSS too; the first record written after the write side leaves reset
+  // carries lost.
+  localparam int FIFO_RESET_EVENTS = 12;
+  task automatic scenario_fifo_reset();
+    for (int ev = 0; ev < FIFO_RESET_EVENTS; ev++) begin
+      int hold;
+      set_clock(1.0, int'($urandom_range(0, 20)));
+      wait_windows(2);
+      wait_mid_window();
+      case (ev % 4)
+        0, 3: hold = (P_WINDOW + RT + int'($urandom_range(10, 100))) * SPR;
+        1: hold = (2 * P_WINDOW + RT + int'($urandom_range(10, 100))) * SPR;
+        default: hold = int'($urandom_range(40, 100)) * SPR;
+      endcase
+      if (ev % 4 == 2)
+        fork
+          pulse_rst_sys(hold);
+          begin
+            wait_ref(int'($urandom_range(6, 12)));
+            pulse_rst_ref(int'($urandom_range(RST_MIN, 10)));
+          end
+        join
+      else pulse_rst_sys(hold);
+      if (fault !== 1'b1) fail("fault low after a LOSS or rst_ref during rst_sys");
+      if (ev % 4 == 3) begin
+        // A few clk_sys edges carry the release to the FIFO's write side.
+        repeat (int'($urandom_range(8, 20))) @(posedge clk_sys);
+        stop_clock(SYS_STOP_LOW);
+        wait_windows(2);
+        start_clock();
+      end
+      // The next records: the CLEAR's, after a judged in-range window.
+      wait_windows(3);
+      command(IDX_CLEARCMD);
+      wait_ref(20);
+      if (fault !== 1'b0) fail("CLEAR after the FIFO's write-side reset left fault set");
+    end
+  endtask
+
+  // Periodic self-test (SELFTEST_PERIOD, Self-test): committed with a set;
+  // a self-test every SELFTEST_PERIOD judged windows with the same record as
+  // a commanded one, a commanded SELFTEST counting as the periodic one, the
+  // STATUS self-test count, 0 off, and the field's rejects.
+  task automatic scenario_periodic();
+    int   periods[6] = '{3, 1, 5, 2, 0, 4};
+    set_t s;
+    // Rejects: SELFTEST_PERIOD above 65535 (code 2), then DISCARD.
+    wait_mid_window();
+    cfg_send({IDX_PERIOD[7:0], 24'h01_0000});
+    cfg_send({8'hC3, 24'h0});
+    cfg_send({IDX_PERIOD[7:0], 24'hFF_FFFF});
+    cfg_send({8'h83, 24'h1});
+    cfg_send({8'h41, 24'h0});
+    cfg_send({IDX_PERIOD[7:0], 24'h00_FFFF});
+    cfg_send({8'hC3, 24'h0});
+    cfg_send({8'h41, 24'h0});
+    foreach (periods[i]) begin
+      s = PARAM_SET;
+      s.period = periods[i];
+      commit_set(s);
+      cfg_send({8'h83, 24'h0});
+      for (int j = 0; j < 4; j++) begin
+        wait_windows(int'($urandom_range(2, 5)));
+        wait_mid_window();
+        cfg_send({8'h90, 24'h0});
+        if (j == 1) begin
+          // A commanded SELFTEST beside the periodic one.
+          command(IDX_SELFTEST);
+          n_selftests++;
+        end
+        if (j == 2 && i % 2 == 1) begin
+          // A HIGH window under the periodic self-test.
+          set_clock(2.0, 0);
+          wait_windows(2);
+          set_clock(1.0, 0);
+          wait_windows(2);
+          command(IDX_CLEARCMD);
+        end
+      end
+      wait_windows(2);
+      wait_mid_window();
+      cfg_send({8'h90, 24'h0});
+    end
+    // rst_ref restarts the count (STATUS 0) and the period (the parameter).
+    pulse_rst_ref(6);
+    wait_windows(4);
+    wait_mid_window();
+    cfg_send({8'h90, 24'h0});
+    command(IDX_CLEARCMD);
+    wait_ref(20);
+    s_default_back();
   endtask
 
   int n_bp_records = 0;
@@ -1317,7 +1570,8 @@ module tb_fmon_top;
         32'h1200_0000,  // 1: write of the commit count
         32'hD000_0000,  // 1: shadow READ of STATUS
         32'hD200_0000,  // 1: shadow READ of the commit count
-        32'h8300_0000,  // 1: READ of an unknown field
+        32'h8400_0000,  // 1: READ of an unknown field
+        32'h0301_0000,  // 2: SELFTEST_PERIOD above 65535
         32'h4400_0000,  // 1: unknown command
         32'hFF00_0000,  // 1: unknown READ
         32'h0010_0000,  // 2: LOW with a bit above the field
@@ -1376,10 +1630,10 @@ module tb_fmon_top;
         0: w = {8'h00, 4'h0, 20'(3000 + $urandom_range(0, 1600))};
         1: w = {8'h01, 4'h0, 20'(3000 + $urandom_range(0, 1600))};
         2: w = {8'h02, 8'h0, 16'($urandom_range(200, 300))};
-        3: w = {8'h80 | 8'($urandom_range(0, 2)) | ($urandom_range(0, 1) ? 8'h40 : 8'h00), 24'h0};
+        3: w = {8'h80 | 8'($urandom_range(0, 3)) | ($urandom_range(0, 1) ? 8'h40 : 8'h00), 24'h0};
         4: w = {8'h41, 24'h0};
         5: w = {8'($urandom), 24'($urandom)};
-        6: w = {8'h00 | 8'($urandom_range(0, 2)), 24'($urandom) & 24'h1F_FFFF};
+        6: w = {8'h00 | 8'($urandom_range(0, 3)), 24'($urandom) & 24'h1F_FFFF};
         7: w = {8'h92, 24'h0};
         8: w = {8'hD0 | 8'($urandom_range(0, 3)), 24'h0};
         default: w = {8'h80 | 8'($urandom_range('h10, 'h12)), 24'h0};
@@ -1412,6 +1666,9 @@ module tb_fmon_top;
   endtask
 
   // ------------------------------------------------------------------ main
+  int powerup_order = 0;
+  longint powerup_ref_release_t = 0;
+  longint powerup_sys_release_t = 0;
   initial begin
     int rst_sys_cycles;
     int rst_ref_cycles;
@@ -1419,29 +1676,47 @@ module tb_fmon_top;
     void'($value$plusargs("test=%s", test_name));
     trace = $test$plusargs("trace");
     void'($urandom(seed));
+    // Power-up: both resets from time 0, released in either order
+    // (Resets: no order is required). Seed mod 3: 0 rst_sys ends first,
+    // 1 rst_ref ends first and rst_sys up to half a window later (within one
+    // window, Integration requirements), 2 both end within a few clk_ref
+    // cycles of each other, either first.
+    powerup_order  = seed % 3;
     rst_ref_cycles = int'($urandom_range(RST_MIN, RST_MAX));
-    rst_sys_cycles = int'($urandom_range(RST_MIN, RST_MAX));
+    case (powerup_order)
+      0: begin
+        rst_ref_cycles = int'($urandom_range(RST_MIN + 4, RST_MAX + 20));
+        rst_sys_cycles = int'($urandom_range(RST_MIN, RST_MAX));
+      end
+      1: rst_sys_cycles = (rst_ref_cycles + int'($urandom_range(1, P_WINDOW / 2))) * SPR;
+      default: rst_sys_cycles = rst_ref_cycles * SPR + int'($urandom_range(0, 8 * SPR)) - 4 * SPR;
+    endcase
+    if (rst_sys_cycles < RST_MIN) rst_sys_cycles = RST_MIN;
     dist_s.push_back(0);
     dist_e.push_back(NEVER);
     open_dist = 0;
+    sysrst_s.push_back(0);
+    sysrst_e.push_back(NEVER);
+    sysrst_half.push_back(sys_half);
     fork
       begin
         repeat (rst_ref_cycles) @(posedge clk_ref);
         #1;
         rst_ref = 1'b0;
+        powerup_ref_release_t = $time;
       end
       begin
-        // Power-up order (integration rules): rst_sys ends only after
-        // rst_ref has been sampled by PWR_REF_EDGES clk_ref edges, and
-        // within one window of rst_ref; rst_sys_cycles >= RST_MIN covers
-        // the clk_sys edges the acknowledge needs to cross back.
-        repeat (PWR_REF_EDGES) @(posedge clk_ref);
         repeat (rst_sys_cycles) @(posedge clk_sys);
         #1;
-        rst_sys   = 1'b0;
+        rst_sys = 1'b0;
+        powerup_sys_release_t = $time;
+        sysrst_e[0] = $time;
         dist_e[0] = $time + 6 * T_REF;
       end
     join
+    $display("INFO power-up: rst_ref released at %0t, rst_sys at %0t (%s first)",
+             powerup_ref_release_t, powerup_sys_release_t,
+             powerup_sys_release_t < powerup_ref_release_t ? "rst_sys" : "rst_ref");
     // fault is 1 from power-up until a CLEAR after a judged in-range window.
     wait_windows(3);
     if (fault !== 1'b1) fail("fault low before the first CLEAR after power-up");
@@ -1457,6 +1732,8 @@ module tb_fmon_top;
       "reset": scenario_reset();
       "backpressure": scenario_backpressure();
       "config": scenario_config();
+      "fifo_reset": scenario_fifo_reset();
+      "periodic": scenario_periodic();
       default: fail({"unknown test ", test_name});
     endcase
     // Drain: let the last windows be classified and their records arrive.
@@ -1473,8 +1750,18 @@ module tb_fmon_top;
     foreach (commit_exp[i])
     if (commit_exp[i].mandatory)
       fail($sformatf("COMMIT record never received: %08h", commit_exp[i].value));
-    if (!lost_expected_possible && n_lost_marked != 0)
-      fail("lost marked with the sink always ready");
+    // Events: records refused while the FIFO's write side is in reset set
+    // lost in the next record; no other lost with the sink always ready.
+    if (n_lost_unexplained != 0)
+      fail($sformatf(
+           "%0d records marked lost with the sink always ready and no rst_sys before them",
+           n_lost_unexplained
+           ));
+    if (lost_due)
+      fail($sformatf(
+           "records refused in the FIFO's write-side reset (from %0t), no record written after",
+           lost_due_t
+           ));
     report();
   end
 
@@ -1537,9 +1824,28 @@ module tb_fmon_top;
       $display(
           "FIGURE config words accepted a cycle, no record waiting: %.3f (target 1)", fig_cfg_rate
       );
+      "fifo_reset":
+      $display(
+          "FIGURE records refused in the FIFO's write-side reset: %0d over %0d events; first records after a refusal checked, all with lost: %0d (target lost on each)",
+          n_refused_certain,
+          FIFO_RESET_EVENTS,
+          n_lost_after_refusal
+      );
+      "periodic":
+      $display(
+          "FIGURE self-tests as the model: %0d (%0d periodic, %0d commanded); STATUS self-test counts checked: %0d",
+          n_st_expected,
+          n_st_periodic,
+          n_selftests,
+          n_st_status_checked
+      );
       default: ;
     endcase
     if (test_name == "config" && fig_cfg_rate < 1.0) fail("config words not accepted one a cycle");
+    if (test_name == "fifo_reset" && n_lost_after_refusal < FIFO_RESET_EVENTS)
+      fail("a FIFO write-side reset event without a checked lost mark");
+    if (test_name == "periodic" && (n_st_periodic < 20 || n_st_status_checked < 12))
+      fail("too few periodic self-tests or STATUS counts checked");
     if (errors == 0) $display("PASS tb_fmon_top test=%s seed=%0d", test_name, seed);
     else $display("FAIL tb_fmon_top test=%s seed=%0d errors=%0d", test_name, seed, errors);
     $finish;

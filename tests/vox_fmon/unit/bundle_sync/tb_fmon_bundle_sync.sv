@@ -1,45 +1,60 @@
-// Unit test of the common vox_bundle_sync against doc/vox_fmon.rst, Bundle
-// handshake, at the two widths the block uses (23 and 58 bits): independent
-// source and destination clocks, random valid and ready, each side reset in
-// operation, a word scoreboard (every sent word delivered once and in order,
-// or discarded only by a destination reset) and the latency figures.
+// Unit test of the common vox_bundle_sync against doc/vox_common.rst, Bundle
+// handshake, at the two widths vox_fmon uses (23 and 74 bits): independent
+// clocks, random valid and ready, resets of either side in operation, in
+// both orders, overlapping, nested and alone; a scoreboard of each send's
+// fate (what the source learns) and the timing table's figures.
 
 module tb_fmon_bundle_sync;
 
   localparam int NARROW = 23;
-  localparam int WIDE = 58;
-  localparam int RST_MIN = 4;
+  localparam int WIDE = 74;
   localparam int STAGES = 2;
-  localparam int NUM_PHASES = 24;
-  localparam int PHASE_WORDS = 150;
-  localparam int WATCHDOG_EDGES = 3_000_000;
+  localparam int NUM_PHASES = 64;
+  localparam int PHASE_WORDS = 60;
+  localparam int WATCHDOG_EDGES = 4_000_000;
   localparam int MAX_FAIL_LINES = 40;
-  // Latency (doc): m_valid 2 or 3 destination edges after the sending edge;
-  // the source free again 2 or 3 source edges after the taking edge. Both
-  // are counted in edges, not time, so a clock whose period changes between
-  // the take and the release is measured as the specification states it.
-  localparam int LATENCY_MIN = 2;
-  localparam int LATENCY_MAX = 3;
+  // Timing (STAGES 2), each step one more edge when a synchronizer resolves
+  // late: send to m_valid 2 destination edges, take to s_delivered 2 source
+  // edges, s_delivered to the acknowledge low 3 destination edges, the
+  // acknowledge low to s_ready 4 source edges.
+  localparam int LAT_SEND = 2;
+  localparam int LAT_DELIVER = 2;
+  localparam int LAT_ACK_LOW = 3;
+  localparam int LAT_READY = 4;
+  // Reset patterns of a phase.
+  localparam int RP_NONE = 0;
+  localparam int RP_SRC = 1;
+  localparam int RP_DST = 2;
+  localparam int RP_SRC_THEN_DST = 3;  // overlapping, the destination's ends last
+  localparam int RP_SRC_AROUND_DST = 4;  // the destination's inside the source's
+  localparam int RP_DST_THEN_SRC = 5;
+  localparam int RP_DST_AROUND_SRC = 6;
+  localparam int RP_TOGETHER = 7;
+  localparam int NUM_PATTERNS = 8;
 
   logic src_clk = 1'b0;
   logic dst_clk = 1'b0;
-  logic src_rst = 1'b1;  // both resets at power-up (integration rules)
+  logic src_rst = 1'b1;
   logic dst_rst = 1'b1;
   longint src_half = 1250;
   longint dst_half = 20000;
   int errors = 0;
   bit trace = 1'b0;
-  int tr_lane = 0;
+  longint trace_from = 0;
+  longint trace_to = 0;
+  int trace_lane = 0;
   int seed = 1;
   longint edges = 0;
+  int pattern_runs[NUM_PATTERNS];
 
   task automatic fail(input string msg);
     errors++;
     if (errors <= MAX_FAIL_LINES) $display("FAIL t=%0t %s", $time, msg);
   endtask
 
-  // Clocks with a random half period each phase; odd and even picoseconds
-  // keep their edges apart. The half periods are never 0.
+  // Clocks with a random even half period each phase; the source's edges
+  // fall on even picoseconds and the destination's on odd ones, so they
+  // never meet.
   /* verilator lint_off ZERODLY */
   initial
     forever begin
@@ -62,18 +77,37 @@ module tb_fmon_bundle_sync;
     end
   end
 
-  // One lane per width: stimulus, DUT and scoreboard.
   int src_valid_pct = 50;
   int dst_ready_pct = 50;
-  int lat_fwd_max = 0;
-  int lat_fwd_min = 99;
-  int lat_free_max = 0;
-  int lat_free_min = 99;
-  int phase_no = 0;
-  int n_ready = 0;
   int words_total = 0;
-  int words_discarded = 0;
-  int n_hs_at_reset_edge = 0;
+  int n_delivered = 0;
+  int n_dropped = 0;
+  int n_src_reset_taken = 0;
+  int n_src_reset_lost = 0;
+  int lat_min[4] = '{99, 99, 99, 99};
+  int lat_max[4] = '{0, 0, 0, 0};
+  int lat_n[4] = '{0, 0, 0, 0};
+  // Time of the last reset edge of either side, for the figures.
+  longint last_reset_t = 0;
+  always @(posedge src_clk) if (src_rst) last_reset_t = $time;
+  // Edges since the destination's registered reset was last high: one
+  // destination edge after the last edge that sampled dst_rst.
+  int dst_edges_since_dst_rst = 0;
+  int src_edges_since_dst_rst_reg = 0;
+  always @(posedge dst_clk)
+    if (dst_rst) begin
+      last_reset_t = $time;
+      dst_edges_since_dst_rst = 0;
+    end else dst_edges_since_dst_rst++;
+  always @(posedge src_clk)
+    if (dst_edges_since_dst_rst <= 1) src_edges_since_dst_rst_reg = 0;
+    else src_edges_since_dst_rst_reg++;
+
+  task automatic lat(input int which, input int value);
+    if (value < lat_min[which]) lat_min[which] = value;
+    if (value > lat_max[which]) lat_max[which] = value;
+    lat_n[which]++;
+  endtask
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     localparam int W = (lane == 0) ? NARROW : WIDE;
@@ -81,6 +115,8 @@ module tb_fmon_bundle_sync;
     logic [W-1:0] s_data = '0;
     logic m_ready = 1'b0;
     wire s_ready;
+    wire s_delivered;
+    wire s_dropped;
     wire m_valid;
     wire [W-1:0] m_data;
 
@@ -88,271 +124,389 @@ module tb_fmon_bundle_sync;
         .WIDTH (W),
         .STAGES(STAGES)
     ) u_dut (
-        .src_clk(src_clk),
-        .src_rst(src_rst),
-        .s_valid(s_valid),
-        .s_ready(s_ready),
-        .s_data (s_data),
-        .dst_clk(dst_clk),
-        .dst_rst(dst_rst),
-        .m_valid(m_valid),
-        .m_ready(m_ready),
-        .m_data (m_data)
+        .src_clk    (src_clk),
+        .src_rst    (src_rst),
+        .s_valid    (s_valid),
+        .s_ready    (s_ready),
+        .s_data     (s_data),
+        .s_delivered(s_delivered),
+        .s_dropped  (s_dropped),
+        .dst_clk    (dst_clk),
+        .dst_rst    (dst_rst),
+        .m_valid    (m_valid),
+        .m_ready    (m_ready),
+        .m_data     (m_data)
     );
 
-    // Words sent and not yet delivered, with their sending time; a word may
-    // be dropped from the head only when a destination reset covered it.
-    logic [W-1:0] sent_q[$];
-    longint sent_t[$];
-    bit sent_dst_reset[$];
-    logic [1:0] src_rst_hist = 2'b11;
+    // The current word: the last one sent. The source sends again only once
+    // it is resolved, so at most one word is live.
+    bit have_word = 1'b0;
+    logic [W-1:0] cur_data;
+    longint cur_seq = 0;
+    longint cur_sent_t = 0;
+    bit cur_taken = 1'b0;
+    bit cur_dropped = 1'b0;  // s_dropped reported
+    bit cur_resolved = 1'b0;  // the source knows its fate or forgot it
+    bit cur_src_reset = 1'b0;  // src_rst while in flight
+    bit cur_dst_reset = 1'b0;  // dst_rst while in flight
+    bit cur_offered = 1'b0;
+    bit cur_dst_reset_after_offer = 1'b0;
+    int cur_pulses = 0;
+    bit src_reset_seen = 1'b0;
+    bit dst_reset_seen = 1'b0;
+    // Latency bookkeeping, in edges of each clock.
+    int dst_edges_since_send = -1;
+    int src_edges_since_take = -1;
+    int dst_edges_since_deliver = -1;
+    int src_edges_since_ack_low = -1;
+    bit held_prev = 1'b0;
+    logic [W-1:0] held_data;
+
+    // The acknowledge is internal; it is watched for the timing table only.
+    // It falls at a destination edge, after that edge's count above.
+    always @(negedge u_dut.dst_ack_reg) begin
+      if (dst_edges_since_deliver >= 0 && cur_sent_t > last_reset_t) begin
+        lat(2, dst_edges_since_deliver);
+        src_edges_since_ack_low = 0;
+      end
+      dst_edges_since_deliver = -1;
+    end
+
     always @(posedge src_clk)
-      if (trace && lane == tr_lane)
+      if (trace && $time >= trace_from && $time <= trace_to && lane == trace_lane)
         $display(
-            "TRACE src t=%0t rst=%b v=%b r=%b d=%h pend=%b take=%b q=%0d",
+            "TRACE src t=%0t rst=%b code=%b echo=%b ack=%b dstrst=%b v=%b r=%b dlv=%b drp=%b",
             $time,
             src_rst,
+            u_dut.code_reg,
+            u_dut.echo_seen,
+            u_dut.ack_seen,
+            u_dut.dst_rst_seen,
             s_valid,
             s_ready,
-            s_data,
-            pending,
-            take_seen,
-            sent_q.size()
+            s_delivered,
+            s_dropped
         );
     always @(posedge dst_clk)
-      if (trace && lane == tr_lane)
+      if (trace && $time >= trace_from && $time <= trace_to && lane == trace_lane)
         $display(
-            "TRACE dst t=%0t rst=%b mv=%b mr=%b md=%h", $time, dst_rst, m_valid, m_ready, m_data
+            "TRACE dst t=%0t rst=%b seen=%b armed=%b held=%b ack=%b echo=%b mv=%b mr=%b",
+            $time,
+            dst_rst,
+            u_dut.code_seen,
+            u_dut.armed_reg,
+            u_dut.held_reg,
+            u_dut.dst_ack_reg,
+            u_dut.echo_reg,
+            m_valid,
+            m_ready
         );
-    bit pending = 1'b0;
-    longint take_t = 0;
-    bit dst_resetting = 1'b1;
-    int dst_edges_out = 0;
-    int src_edges_after_take = 0;
-    bit take_disturbed = 1'b0;
-    always @(posedge src_clk or posedge dst_clk) if (src_rst || dst_rst) take_disturbed = 1'b1;
-    bit take_seen = 1'b0;
-    longint dst_edges_since_send = 0;
-    bit send_open = 1'b0;
 
-    // Source side: the handshake, the source's release after a take, and a
-    // word discarded by a destination reset (the source is freed without a
-    // delivery).
+    // The previous word's fate once it can no longer change: at a new send
+    // and at the end.
+    task automatic close_word();
+      if (!have_word) return;
+      if (!cur_src_reset && cur_pulses != 1)
+        fail($sformatf("lane %0d: word %0d ended with %0d outcome pulses", lane, cur_seq, cur_pulses
+             ));
+      if (!cur_src_reset && !cur_dst_reset && !cur_taken)
+        fail($sformatf("lane %0d: word %0d not delivered, no reset in flight", lane, cur_seq));
+      // Source reset in flight: delivered once if the destination offered
+      // it, else dropped.
+      if (cur_src_reset && cur_offered && !cur_dst_reset_after_offer && !cur_taken)
+        fail($sformatf("lane %0d: word %0d offered, then lost with the source reset", lane, cur_seq
+             ));
+      if (cur_src_reset && !cur_dst_reset) begin
+        if (cur_taken) n_src_reset_taken++;
+        else n_src_reset_lost++;
+      end
+    endtask
+
     always @(posedge src_clk) begin
-      bit hs;
-      // A handshake at an edge that samples src_rst is no send (doc).
-      hs = s_valid && s_ready && !src_rst;
-      if (s_valid && s_ready && src_rst) n_hs_at_reset_edge++;
-      // This edge is the n-th source edge after the take (the clocks never
-      // share an edge). s_ready seen high here rose at the edge before.
-      if (take_seen) src_edges_after_take++;
-      if (s_ready && pending) begin
-        if (take_seen && !take_disturbed) begin
-          int freed;
-          freed = src_edges_after_take - 1;
-          if (freed > lat_free_max) lat_free_max = freed;
-          if (freed < lat_free_min) lat_free_min = freed;
-          if ((freed > LATENCY_MAX || freed < LATENCY_MIN) && trace)
-            $display(
-                "TRACE free lane %0d take %0t now %0t after %0d source edges",
-                lane,
-                take_t,
-                $time,
-                freed
-            );
-          n_ready++;
-        end else if (take_seen) begin
-          // A reset since the take: not measured.
-        end else if (sent_q.size() > 0 && sent_dst_reset[0]) begin
-          void'(sent_q.pop_front());
-          void'(sent_t.pop_front());
-          void'(sent_dst_reset.pop_front());
-          words_discarded++;
-          send_open = 1'b0;
-        end else fail($sformatf("lane %0d: source freed with no word taken", lane));
-        pending   = 1'b0;
-        take_seen = 1'b0;
+      bit send;
+      send = s_valid && s_ready && !src_rst;
+      if (src_rst) src_reset_seen = 1'b1;
+      if (src_reset_seen) begin
+        // s_ready is 0 at an edge that samples src_rst: no send there.
+        if (s_ready && !src_rst && have_word && !cur_resolved)
+          fail($sformatf("lane %0d: s_ready while word %0d is unresolved", lane, cur_seq));
+        if (s_delivered && s_dropped) fail($sformatf("lane %0d: both outcome pulses", lane));
+        if (!src_rst && (s_delivered || s_dropped)) begin
+          if (!have_word || cur_resolved)
+            fail($sformatf("lane %0d: outcome pulse with no word in flight", lane));
+          else begin
+            cur_pulses++;
+            cur_resolved = 1'b1;
+            if (s_delivered) begin
+              if (!cur_taken)
+                fail($sformatf("lane %0d: s_delivered for word %0d, never taken", lane, cur_seq));
+              n_delivered++;
+              if (src_edges_since_take >= 0 && cur_sent_t > last_reset_t)
+                lat(1, src_edges_since_take);
+              dst_edges_since_deliver = 0;
+            end else begin
+              if (cur_taken)
+                fail($sformatf("lane %0d: s_dropped for word %0d, which was taken", lane, cur_seq));
+              cur_dropped = 1'b1;
+              n_dropped++;
+            end
+          end
+        end
+        if (src_rst && have_word && !cur_resolved) begin
+          cur_src_reset = 1'b1;
+          cur_resolved  = 1'b1;
+        end
+        if (src_edges_since_take >= 0) src_edges_since_take++;
+        if (src_edges_since_ack_low >= 0) begin
+          src_edges_since_ack_low++;
+          if (s_ready) begin
+            if (cur_sent_t > last_reset_t) lat(3, src_edges_since_ack_low - 1);
+            src_edges_since_ack_low = -1;
+          end
+        end
+        if (send) begin
+          close_word();
+          have_word = 1'b1;
+          cur_data  = s_data;
+          cur_seq++;
+          cur_sent_t = $time;
+          cur_taken = 1'b0;
+          cur_dropped = 1'b0;
+          cur_resolved = 1'b0;
+          cur_src_reset = 1'b0;
+          // A destination reset that ended shortly before the send may
+          // reach the source only after it (register, catch, synchronizer).
+          cur_dst_reset = dst_rst || dst_edges_since_dst_rst <= 1 || src_edges_since_dst_rst_reg <= 6;
+          cur_offered = 1'b0;
+          cur_dst_reset_after_offer = 1'b0;
+          cur_pulses = 0;
+          dst_edges_since_send = 0;
+          src_edges_since_take = -1;
+          words_total++;
+        end
       end
-      if (hs) begin
-        if (src_rst_hist[0])
-          fail($sformatf(
-               "lane %0d: s_ready high after an edge that sampled src_rst, or one edge after release",
-               lane
-               ));
-        if (pending) fail($sformatf("lane %0d: handshake while a word is pending", lane));
-        sent_q.push_back(s_data);
-        sent_t.push_back($time);
-        sent_dst_reset.push_back(dst_rst || dst_resetting);
-        pending = 1'b1;
-        send_open = 1'b1;
-        dst_edges_since_send = 0;
-        words_total++;
-      end
-      // s_ready is low from the first edge that samples src_rst to one edge
-      // after release.
-      src_rst_hist = {src_rst_hist[0], src_rst};
       #1;
-      if (!s_valid || hs) begin
+      if (!s_valid || send) begin
         s_valid <= ($urandom_range(1, 100) <= src_valid_pct);
-        s_data  <= {$urandom, $urandom};
+        s_data  <= W'({$urandom, $urandom, $urandom});
       end
     end
 
-    // Destination side.
     always @(posedge dst_clk) begin
-      if (send_open) dst_edges_since_send++;
-      if (dst_rst && m_valid) fail($sformatf("lane %0d: m_valid in destination reset", lane));
-      if (dst_rst) foreach (sent_dst_reset[i]) sent_dst_reset[i] = 1'b1;
-      // A request that rises before the destination has seen it low out of
-      // reset may be discarded too: two edges after release, allowing the
-      // synchronizer.
-      if (dst_rst) begin
-        dst_resetting = 1'b1;
-        dst_edges_out = 0;
-      end else if (dst_resetting) begin
-        dst_edges_out++;
-        if (dst_edges_out > LATENCY_MAX) dst_resetting = 1'b0;
-      end
-      if (m_valid && !dst_rst) begin
-        // m_valid seen at this edge rose at the edge before.
-        if (send_open) begin
-          if (dst_edges_since_send - 1 > lat_fwd_max) lat_fwd_max = int'(dst_edges_since_send - 1);
-          if (dst_edges_since_send - 1 < lat_fwd_min) lat_fwd_min = int'(dst_edges_since_send - 1);
-          send_open = 1'b0;
+      bit take;
+      take = m_valid && m_ready && !dst_rst;
+      if (dst_rst) dst_reset_seen = 1'b1;
+      if (dst_rst && m_valid) fail($sformatf("lane %0d: m_valid under dst_rst", lane));
+      if (dst_reset_seen && src_reset_seen) begin
+        if (held_prev && !dst_rst && (!m_valid || m_data !== held_data))
+          fail($sformatf("lane %0d: offered word withdrawn or changed before m_ready", lane));
+        if (dst_rst && have_word && !cur_taken) begin
+          cur_dst_reset = 1'b1;
+          if (cur_offered) cur_dst_reset_after_offer = 1'b1;
         end
-        if (sent_q.size() == 0) fail($sformatf("lane %0d: m_valid with no word sent", lane));
-        else if (m_data !== sent_q[0])
-          fail($sformatf(
-               "lane %0d: m_data %h, oldest word sent %h at %0t", lane, m_data, sent_q[0], sent_t[0]
-               ));
-        if (m_ready && sent_q.size() > 0) begin
-          void'(sent_q.pop_front());
-          void'(sent_t.pop_front());
-          void'(sent_dst_reset.pop_front());
-          take_seen = 1'b1;
-          take_t = $time;
-          src_edges_after_take = 0;
-          take_disturbed = 1'b0;
+        if (m_valid && !dst_rst) begin
+          if (!have_word) fail($sformatf("lane %0d: m_valid before any send", lane));
+          else if (cur_taken || cur_dropped)
+            fail($sformatf(
+                 "lane %0d: word %0d offered again (taken %0b, dropped %0b)",
+                 lane,
+                 cur_seq,
+                 cur_taken,
+                 cur_dropped
+                 ));
+          else if (m_data !== cur_data)
+            fail($sformatf("lane %0d: m_data %h, word %0d sent %h", lane, m_data, cur_seq, cur_data
+                 ));
+          if (have_word && !cur_offered) begin
+            cur_offered = 1'b1;
+            if (dst_edges_since_send >= 0 && cur_sent_t > last_reset_t + 8 * (src_half + dst_half))
+              lat(0, dst_edges_since_send);
+          end
         end
+        if (take && have_word && !cur_taken && !cur_dropped) begin
+          cur_taken = 1'b1;
+          src_edges_since_take = 0;
+        end
+        if (dst_edges_since_send >= 0) dst_edges_since_send++;
+        if (dst_edges_since_deliver >= 0) dst_edges_since_deliver++;
       end
+      held_prev = m_valid && !m_ready && !dst_rst;
+      held_data = m_data;
       #1;
       m_ready <= ($urandom_range(1, 100) <= dst_ready_pct);
     end
 
-    // No word may wait forever: the oldest pending word must be delivered
-    // within a bound of destination and source edges.
+    // No word waits for ever while neither side resets: resolved within a
+    // bound of edges of both clocks (the destination's ready allowing).
     always @(posedge src_clk) begin
-      if (sent_t.size() > 0 && $time - sent_t[0] > 40 * (src_half + dst_half) + 1000 * dst_half * (100 / (dst_ready_pct + 1)))
-        fail($sformatf("lane %0d: word %h sent at %0t not delivered", lane, sent_q[0], sent_t[0]));
+      if (have_word && !cur_resolved && cur_sent_t > last_reset_t
+          && $time - cur_sent_t > 40 * (src_half + dst_half) * (100 / (dst_ready_pct + 1) + 1))
+        fail($sformatf("lane %0d: word %0d sent at %0t not resolved", lane, cur_seq, cur_sent_t));
     end
   end
 
-  function automatic longint rand_ps(input longint max_ps);
-    return longint'($urandom_range(0, 32'(max_ps)));
-  endfunction
-
   task automatic reset_src(input int n);
     @(posedge src_clk);
-    #1;
+    #2;
     src_rst = 1'b1;
     repeat (n) @(posedge src_clk);
-    #1;
+    #2;
     src_rst = 1'b0;
   endtask
 
   task automatic reset_dst(input int n);
     @(posedge dst_clk);
-    #1;
+    #2;
     dst_rst = 1'b1;
     repeat (n) @(posedge dst_clk);
-    #1;
+    #2;
     dst_rst = 1'b0;
   endtask
+
+  // Edges of a clock that span about t picoseconds.
+  function automatic int edges_for(input longint t, input longint half);
+    longint n = t / (2 * half);
+    return (n < 1) ? 1 : int'(n);
+  endfunction
+
+  // The delays below are never 0 (at least 2 ps).
+  /* verilator lint_off ZERODLY */
+  task automatic reset_pattern(input int pattern);
+    int n_src = int'($urandom_range(1, 20));
+    int n_dst = int'($urandom_range(1, 20));
+    longint t_src = 2 * src_half * n_src;
+    longint t_dst = 2 * dst_half * n_dst;
+    pattern_runs[pattern]++;
+    case (pattern)
+      RP_SRC:  reset_src(n_src);
+      RP_DST:  reset_dst(n_dst);
+      RP_SRC_THEN_DST, RP_SRC_AROUND_DST: begin
+        // The destination's reset rises inside the source's; it ends after
+        // it or inside it.
+        if (pattern == RP_SRC_AROUND_DST) begin
+          n_src = n_src + 4 * edges_for(t_dst, src_half);
+          t_src = 2 * src_half * n_src;
+        end
+        fork
+          reset_src(n_src);
+          begin
+            #(2 * longint'($urandom_range(0, 32'(t_src / 4))) + 2);
+            if (pattern == RP_SRC_THEN_DST) n_dst = n_dst + edges_for(t_src, dst_half);
+            reset_dst(n_dst);
+          end
+        join
+      end
+      RP_DST_THEN_SRC, RP_DST_AROUND_SRC: begin
+        if (pattern == RP_DST_AROUND_SRC) begin
+          n_dst = n_dst + 4 * edges_for(t_src, dst_half);
+          t_dst = 2 * dst_half * n_dst;
+        end
+        fork
+          reset_dst(n_dst);
+          begin
+            #(2 * longint'($urandom_range(0, 32'(t_dst / 4))) + 2);
+            if (pattern == RP_DST_THEN_SRC) n_src = n_src + edges_for(t_dst, src_half);
+            reset_src(n_src);
+          end
+        join
+      end
+      RP_TOGETHER:
+      fork
+        reset_src(n_src);
+        reset_dst(n_dst);
+      join
+      default: ;
+    endcase
+  endtask
+  /* verilator lint_on ZERODLY */
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     trace = $test$plusargs("trace");
-    // Power-up order (doc/vox_fmon.rst, Bundle handshake): the source reset
-    // counts down only after STAGES + 1 destination edges in reset.
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+    void'($value$plusargs("trace_lane=%d", trace_lane));
+    // Power-up: both resets, released in an order the seed picks.
     fork
+      reset_dst(int'($urandom_range(1, 6)));
       begin
-        repeat (STAGES + 1) @(posedge dst_clk);
-        reset_src(RST_MIN + 2);
+        if (seed % 2 == 1) repeat ($urandom_range(1, 8)) @(posedge dst_clk);
+        reset_src(int'($urandom_range(1, 6)));
       end
-      reset_dst(RST_MIN + 2);
     join
-    // Phase 0: a fast source into a slow destination (clk_sys to clk_ref,
-    // as in the block), always valid and ready; then random ratios.
     for (int phase = 0; phase < NUM_PHASES; phase++) begin
       int start;
+      int pattern;
       start = words_total;
-      phase_no = phase;
       if (phase > 0) begin
         src_half = 2 * longint'($urandom_range(200, 25000));
         dst_half = 2 * longint'($urandom_range(200, 25000));
         src_valid_pct = int'($urandom_range(10, 100));
         dst_ready_pct = int'($urandom_range(10, 100));
       end else begin
+        // A fast source into a slow destination (clk_sys to clk_ref).
+        src_half = 1250;
+        dst_half = 20000;
         src_valid_pct = 100;
         dst_ready_pct = 100;
       end
+      pattern = (phase < 2 * NUM_PATTERNS) ? phase % NUM_PATTERNS :
+          int'($urandom_range(0, NUM_PATTERNS - 1));
       fork
         begin
           while (words_total - start < PHASE_WORDS) @(posedge src_clk);
         end
         begin
-          if (phase % 3 == 1) begin
-            repeat ($urandom_range(5, 200)) @(posedge src_clk);
-            reset_src(int'($urandom_range(RST_MIN, 20)));
-          end
-          if (phase % 3 == 2) begin
-            repeat ($urandom_range(5, 200)) @(posedge dst_clk);
-            reset_dst(int'($urandom_range(RST_MIN, 20)));
-          end
+          repeat ($urandom_range(5, 60)) @(posedge src_clk);
+          reset_pattern(pattern);
         end
       join
     end
-    // Destination resets against a source that always has a word and a
-    // slow taker: requests rise around the destination's release.
-    phase_no = NUM_PHASES;
-    src_half = 16236;
-    dst_half = 37460;
+    // Short destination resets against a source that always has a word and
+    // a slow taker: resets around takes and around the destination's release.
     src_valid_pct = 100;
-    dst_ready_pct = 10;
     for (int i = 0; i < 300; i++) begin
-      if (i >= 100) begin
-        // Random clocks as well (a reset since a take leaves that take out
-        // of the latency figure).
-        phase_no = NUM_PHASES + i;
-        src_half = 2 * longint'($urandom_range(200, 25000));
-        dst_half = 2 * longint'($urandom_range(200, 25000));
-        dst_ready_pct = int'($urandom_range(0, 100));
-      end
+      src_half = 2 * longint'($urandom_range(200, 25000));
+      dst_half = 2 * longint'($urandom_range(200, 25000));
+      dst_ready_pct = int'($urandom_range(0, 100));
       repeat ($urandom_range(1, 12)) @(posedge dst_clk);
-      // A random offset within a source cycle, never 0.
       /* verilator lint_off ZERODLY */
-      #(2 * rand_ps(src_half) + 2);
+      #(2 * longint'($urandom_range(0, 32'(src_half))) + 2);
       /* verilator lint_on ZERODLY */
-      reset_dst(int'($urandom_range(RST_MIN, 6)));
+      if (i % 3 == 2) reset_pattern(int'($urandom_range(1, NUM_PATTERNS - 1)));
+      else reset_dst(int'($urandom_range(1, 3)));
     end
+    // Quiet end: every word resolved.
     src_valid_pct = 0;
     dst_ready_pct = 100;
-    repeat (20) @(posedge dst_clk);
-    repeat (20) @(posedge src_clk);
-    if (g_lane[0].sent_q.size() != 0 || g_lane[1].sent_q.size() != 0)
-      fail("words left undelivered at the end");
-    $display("INFO words=%0d discarded_by_destination_reset=%0d handshakes_at_first_reset_edge=%0d",
-             words_total, words_discarded, n_hs_at_reset_edge);
-    $display("FIGURE request to m_valid: %0d to %0d destination edges (target %0d to %0d)",
-             lat_fwd_min, lat_fwd_max, LATENCY_MIN, LATENCY_MAX);
-    $display("FIGURE take to s_ready, over %0d takes: %0d to %0d source edges (target %0d to %0d)",
-             n_ready, lat_free_min, lat_free_max, LATENCY_MIN, LATENCY_MAX);
-    if (lat_fwd_max > LATENCY_MAX || lat_fwd_min < LATENCY_MIN)
-      fail("request latency outside 2..3");
-    if (n_ready == 0) fail("no take measured for the source release");
-    else if (lat_free_max > LATENCY_MAX || lat_free_min < LATENCY_MIN)
-      fail("source freed outside 2..3 source edges after the take");
+    repeat (40) @(posedge dst_clk);
+    repeat (40) @(posedge src_clk);
+    g_lane[0].close_word();
+    g_lane[1].close_word();
+    if (g_lane[0].have_word && !g_lane[0].cur_resolved || g_lane[1].have_word && !g_lane[1].cur_resolved)
+      fail("a word unresolved at the end");
+    $display(
+        "INFO words=%0d delivered=%0d dropped=%0d source-reset taken/dropped=%0d/%0d patterns=%p",
+        words_total, n_delivered, n_dropped, n_src_reset_taken, n_src_reset_lost, pattern_runs);
+    $display("FIGURE send to m_valid: %0d to %0d destination edges over %0d (target %0d or %0d)",
+             lat_min[0], lat_max[0], lat_n[0], LAT_SEND, LAT_SEND + 1);
+    $display("FIGURE take to s_delivered: %0d to %0d source edges over %0d (target %0d or %0d)",
+             lat_min[1], lat_max[1], lat_n[1], LAT_DELIVER, LAT_DELIVER + 1);
+    $display(
+        "FIGURE s_delivered to acknowledge low: %0d to %0d destination edges over %0d (target %0d or %0d)",
+        lat_min[2], lat_max[2], lat_n[2], LAT_ACK_LOW, LAT_ACK_LOW + 1);
+    $display(
+        "FIGURE acknowledge low to s_ready: %0d to %0d source edges over %0d (target %0d or %0d)",
+        lat_min[3], lat_max[3], lat_n[3], LAT_READY, LAT_READY + 1);
+    begin
+      int nominal[4] = '{LAT_SEND, LAT_DELIVER, LAT_ACK_LOW, LAT_READY};
+      for (int i = 0; i < 4; i++)
+      if (lat_n[i] < 100 || lat_min[i] < nominal[i] || lat_max[i] > nominal[i] + 1)
+        fail($sformatf("timing step %0d outside the specification or too few samples", i));
+    end
+    if (n_dropped == 0 || n_src_reset_taken == 0 || n_src_reset_lost == 0)
+      fail("a fate never produced: dropped, or taken or lost after a source reset");
     if (errors == 0) $display("PASS tb_fmon_bundle_sync seed=%0d", seed);
     else $display("FAIL tb_fmon_bundle_sync seed=%0d errors=%0d", seed, errors);
     $finish;

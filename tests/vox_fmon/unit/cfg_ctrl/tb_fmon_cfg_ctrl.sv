@@ -2,7 +2,9 @@
 // a model of the shadow and active sets, poison, the error codes in their
 // order, READBACK values, the command words sent on m_cmd (COMMIT, CLEAR,
 // SELFTEST, resyncs), the COMMIT record after the command is acknowledged,
-// rst_sys in operation and the one-word-a-cycle figure.
+// SELFTEST_PERIOD (reset value the parameter, its rejects, carried in every
+// command word), the STATUS self-test count, rst_sys in operation and the
+// one-word-a-cycle figure.
 
 module tb_fmon_cfg_ctrl;
 
@@ -11,6 +13,8 @@ module tb_fmon_cfg_ctrl;
   localparam int P_HIGH = 4200;
   localparam int RT = 16;
   localparam int SPR = 16;
+  // A nonzero reset value, so that the parameter reaches the reset set.
+  localparam int P_PERIOD = 7;
   localparam int WINDOW_MAX = 65535;
   localparam int CLK_HALF = 1250;
   localparam int RST_MIN = 4;
@@ -37,17 +41,20 @@ module tb_fmon_cfg_ctrl;
   logic m_rec_ready = 1'b1;
   wire s_cfg_ready;
   wire m_cmd_valid;
-  wire [57:0] m_cmd_data;
+  wire [73:0] m_cmd_data;
+  // The reference domain's self-test count, Gray coded.
+  logic [7:0] selftest_gray = 8'h00;
   wire fault_sys;
   wire m_rec_valid;
   wire [31:0] m_rec_data;
 
   vox_fmon_cfg_ctrl #(
-      .WINDOW      (P_WINDOW),
-      .LOW_LIMIT   (P_LOW),
-      .HIGH_LIMIT  (P_HIGH),
-      .RESP_TIMEOUT(RT),
-      .SYS_PER_REF (SPR)
+      .WINDOW         (P_WINDOW),
+      .LOW_LIMIT      (P_LOW),
+      .HIGH_LIMIT     (P_HIGH),
+      .RESP_TIMEOUT   (RT),
+      .SYS_PER_REF    (SPR),
+      .SELFTEST_PERIOD(P_PERIOD)
   ) u_dut (
       .clk_sys        (clk_sys),
       .rst_sys        (rst_sys),
@@ -60,6 +67,7 @@ module tb_fmon_cfg_ctrl;
       .fault          (fault),
       .in_range       (in_range),
       .settings_stale (settings_stale),
+      .selftest_count (selftest_gray),
       .latest_count   (latest_count),
       .latest_complete(latest_complete),
       .fault_sys      (fault_sys),
@@ -92,8 +100,9 @@ module tb_fmon_cfg_ctrl;
     int low;
     int high;
     int window;
+    int period;
   } set_t;
-  localparam set_t PARAM_SET = '{low: P_LOW, high: P_HIGH, window: P_WINDOW};
+  localparam set_t PARAM_SET = '{low: P_LOW, high: P_HIGH, window: P_WINDOW, period: P_PERIOD};
   set_t active = PARAM_SET;
   set_t shadow = PARAM_SET;
   bit poisoned = 1'b0;
@@ -102,7 +111,7 @@ module tb_fmon_cfg_ctrl;
   // expected command words in order (resyncs, COMMITs, CLEARs, SELFTESTs).
   logic [31:0] rec_exp[$];
   logic [31:0] rec_mask[$];
-  logic [57:0] cmd_exp[$];
+  logic [73:0] cmd_exp[$];
   bit cmd_is_commit[$];
   int commits_waiting = 0;  // COMMIT records due after acknowledged commands
   int busy = 0;
@@ -110,13 +119,22 @@ module tb_fmon_cfg_ctrl;
   bit busy_commit = 1'b0;
   bit resync_expected = 1'b1;  // after rst_sys: a resync of the parameter set
   int n_records = 0, n_cmds = 0, n_errors_by_code[8];
+  int n_period_rejects = 0, n_status_counts = 0, n_period_commits = 0;
 
   function automatic logic [31:0] rec(input int typ, input int tag, input int value);
     return {4'(typ), 1'b0, 7'(tag), 20'(value)};
   endfunction
 
-  function automatic logic [57:0] cmd_word(input int code, input set_t s);
-    return {2'(code), 16'(s.window), 20'(s.high), 20'(s.low)};
+  // Command bundle word: LOW, HIGH, WINDOW, command, SELFTEST_PERIOD.
+  function automatic logic [73:0] cmd_word(input int code, input set_t s);
+    return {16'(s.period), 2'(code), 16'(s.window), 20'(s.high), 20'(s.low)};
+  endfunction
+
+  function automatic logic [7:0] gray_to_bin(input logic [7:0] g);
+    logic [7:0] b;
+    b[7] = g[7];
+    for (int i = 6; i >= 0; i--) b[i] = b[i+1] ^ g[i];
+    return b;
   endfunction
 
   task automatic expect_rec(input logic [31:0] v, input logic [31:0] m);
@@ -134,7 +152,8 @@ module tb_fmon_cfg_ctrl;
     case (f)
       0: return s.low;
       1: return s.high;
-      default: return s.window;
+      2: return s.window;
+      default: return s.period;
     endcase
   endfunction
 
@@ -148,9 +167,9 @@ module tb_fmon_cfg_ctrl;
       bit sh;
       f  = int'(idx[5:0]);
       sh = idx[6];
-      if (!(f <= 2 || (f >= 'h10 && f <= 'h12 && !sh))) cfg_error(idx, 1);
+      if (!(f <= 3 || (f >= 'h10 && f <= 'h12 && !sh))) cfg_error(idx, 1);
       else if (val != 0) cfg_error(idx, 2);
-      else if (f <= 2)
+      else if (f <= 3)
         expect_rec(rec(T_READBACK, int'(idx[6:0]), field(sh ? shadow : active, f)), 32'hFFFF_FFFF);
       else if (f == 'h10) begin
         // STATUS: fault_sys, in-range, poisoned and complete from the
@@ -161,6 +180,8 @@ module tb_fmon_cfg_ctrl;
         v[1] = in_range;
         v[2] = poisoned;
         v[4] = latest_complete;
+        v[13:6] = gray_to_bin(selftest_gray);
+        n_status_counts++;
         expect_rec(rec(T_READBACK, int'(idx[6:0]), int'(v)), 32'hFFFF_FFF7 & ~32'h20);
       end else if (f == 'h11)
         expect_rec(rec(T_READBACK, int'(idx[6:0]), int'(latest_count)), 32'hFFFF_FFFF);
@@ -182,6 +203,11 @@ module tb_fmon_cfg_ctrl;
         if (val[23:16] != 0 || int'(val) > WINDOW_MAX) cfg_error(idx, 2);
         else if (int'(val) < RT + 8) cfg_error(idx, 3);
         else shadow.window = int'(val);
+        8'h03:
+        if (val[23:16] != 0) begin
+          cfg_error(idx, 2);
+          n_period_rejects++;
+        end else shadow.period = int'(val);
         8'h40:
         if (val != 0) cfg_error(idx, 2);
         else if (poisoned) begin
@@ -247,7 +273,7 @@ module tb_fmon_cfg_ctrl;
           settings_stale <= 1'b0;
         end else if (cmd_exp.size() == 0) fail($sformatf("command %h sent, none due", m_cmd_data));
         else begin
-          logic [57:0] e;
+          logic [73:0] e;
           e = cmd_exp.pop_front();
           busy_commit = cmd_is_commit.pop_front();
           if (m_cmd_data !== e) fail($sformatf("command %h, model %h", m_cmd_data, e));
@@ -343,7 +369,7 @@ module tb_fmon_cfg_ctrl;
 
   function automatic logic [31:0] random_word();
     case ($urandom_range(
-        0, 11
+        0, 12
     ))
       0: return {8'h00, 4'h0, 20'($urandom_range(0, 5000))};
       1: return {8'h01, 4'h0, 20'($urandom_range(3000, 5000))};
@@ -352,10 +378,11 @@ module tb_fmon_cfg_ctrl;
       4: return {8'h41, 24'h0};
       5: return {8'h42, 24'h0};
       6: return {8'h43, 24'h0};
-      7: return {8'h80 | 8'($urandom_range(0, 2)) | ($urandom_range(0, 1) ? 8'h40 : 8'h00), 24'h0};
+      7: return {8'h80 | 8'($urandom_range(0, 3)) | ($urandom_range(0, 1) ? 8'h40 : 8'h00), 24'h0};
       8: return {8'h80 | 8'($urandom_range('h10, 'h12)), 24'h0};
       9: return {8'($urandom), 24'($urandom)};
-      10: return {8'($urandom_range(0, 2)), 24'($urandom) | 24'h10_0000};
+      10: return {8'($urandom_range(0, 3)), 24'($urandom) | 24'h10_0000};
+      11: return {8'h03, 7'h0, 1'($urandom_range(0, 3) == 0), 16'($urandom)};
       default: return {8'h01, 4'h0, 20'h0_FFFF} | 32'(($urandom_range(0, 1)) << 20) * 32'h0000_0000;
     endcase
   endfunction
@@ -388,6 +415,8 @@ module tb_fmon_cfg_ctrl;
         in_range = $urandom_range(0, 1);
         latest_count = 20'($urandom);
         latest_complete = $urandom_range(0, 1);
+        // Any Gray value: its synchronizers settle in the wait below.
+        selftest_gray = 8'($urandom);
         repeat (10) @(posedge clk_sys);
       end
       send(random_word());
@@ -426,6 +455,10 @@ module tb_fmon_cfg_ctrl;
     $display("INFO resyncs=%0d records=%0d commands=%0d codes 1/2/3/5/6 = %0d/%0d/%0d/%0d/%0d",
              n_resyncs, n_records, n_cmds, n_errors_by_code[1], n_errors_by_code[2],
              n_errors_by_code[3], n_errors_by_code[5], n_errors_by_code[6]);
+    $display("INFO SELFTEST_PERIOD rejects=%0d, STATUS self-test counts checked=%0d",
+             n_period_rejects, n_status_counts);
+    if (n_period_rejects == 0 || n_status_counts == 0)
+      fail("SELFTEST_PERIOD rejects or STATUS counts not exercised");
     $display("FIGURE config words accepted a cycle, no record waiting: %.3f (target 1)", fig_rate);
     if (fig_rate < 1.0) fail("config words not accepted one a cycle");
     if (n_errors_by_code[1] == 0 || n_errors_by_code[2] == 0 || n_errors_by_code[3] == 0 || n_errors_by_code[5] == 0
