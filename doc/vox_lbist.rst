@@ -453,7 +453,7 @@ the muxes are combinational.
 ========  =======  ======  =========  ======  ===============================================
 state     clk sel  owned   trst_sel   ignore  leaves when
 ========  =======  ======  =========  ======  ===============================================
-EXT       0        0       0          0       take request (start edge)
+EXT       0        0       0          0       take request and the switch reports external TCK
 T_CLK     1        0       0          1       the clock switch reports engine TCK selected
 T_PINS    1        1       0          1       next edge
 T_TRST    1        1       0 -> 1     1       engine trst_n = 1 and ext_trst_n seen 1: -> OWNED
@@ -500,39 +500,70 @@ external TCK, clk1 the engine's TCK.
 
 ::
 
-   want_i = (sel == i)         en_eff_i = en_i | force_i
-   clk_i falling edge:  s1_i <= want_i & ~en_eff_other;  en_i <= s1_i   (async clear kill_i)
+   want_i = (sel == i)                      en_eff_i = en_i | force_i
+   clk_ref sequencer (all flops on clk_ref, cleared by rst_ref):
+     seen_i = sync(clk_i); stopped_i = seen_i unchanged for STOP_CYCLES edges
+     quiet_i = !sync(s1_i) & !sync(en_i) & !grant_i & !force_i
+     off_i   = quiet_i at 4 edges in a row
+     grant_i  <= want_i & (grant_i | off_other)            break before make
+     kill_i   <= !want_i & stopped_i                       async clear of s1_i, en_i
+     force_i  <= force_i ? !(sync(en_i) | (!want_i & stopped_i))
+                         : want_i & grant_i & stopped_i & !sync(en_i)
+     sel_done <= grant_sel & (sync(en_sel) | force_sel) & off_other
+   clk_i falling edge:  s1_i <= (grant_i | force_i) & !en_eff_other;  en_i <= s1_i
    clk_out = (clk0 & en_eff_0) | (clk1 & en_eff_1)
-   clk_ref: seen_i = sync(clk_i); stopped_i = no change of seen_i for STOP_CYCLES edges
-            kill_i  <= !want_i & stopped_i
-            force_i <= want_i & (force_i | (stopped_i & !en_seen_i & !en_eff_seen_other))
-            sel_done <= en_eff_seen_sel & !en_eff_seen_other
 
-* Running clocks: the classic glitch-free switch. ``en_i`` changes only at
-  a falling edge of clk_i, so only while clk_i is low, where the AND cannot
-  pulse; side i turns on only after it sampled the other side's effective
-  enable off (through s1, a synchronizer), so both are never on.
-* Stopped clocks: a clock that has not changed for ``STOP_CYCLES``
-  clk_ref cycles has no falling edge to switch on. ``kill_i`` clears its
-  enable asynchronously; ``force_i`` sets it. Stopped low, neither moves
-  ``clk_out``. Stopped high, a kill ends a high phase that has lasted at least
-  ``STOP_CYCLES`` - 3 cycles, and a force starts a high phase that lasts as long
-  as clk_i stays high: full-width edges, not glitches. A force needs the other
-  side's effective enable seen off, so both are never on.
+``sel`` may change only while ``sel_done`` is high; one edge after a change
+``sel_done`` still reports the old select (the selector compares the select
+with its value one edge before).
+
+* Break before make is decided in clk_ref: a side is granted only after the
+  other side has been seen quiet (both its enable stages low, not granted,
+  not forced) at 4 edges in a row, more than the synchronizers' latency, so
+  a first stage still set by the old grant is seen before it is trusted.
+  Once a side is not granted its first stage loads 0, so it stays off. The
+  other side's effective enable, sampled by s1 as well, blocks a turn-on a
+  second time (a sample caught between two flops' changes can only delay
+  it).
+* Running clocks: each enable changes only at a falling edge of its own
+  clock, while the clock is low, where the AND cannot pulse. A switch
+  between two running clocks gives one low phase that lasts from the old
+  clock's fall until the new clock's first rise after its enable: at least
+  the new clock's low phase.
+* Stopped clocks: a clock that has not changed for ``STOP_CYCLES`` clk_ref
+  cycles has no falling edge to switch on. ``kill_i`` clears its stages
+  asynchronously; ``force_i`` sets its effective enable. Stopped low,
+  neither moves ``clk_out``. Stopped high, a kill ends a high phase that
+  has lasted at least ``STOP_CYCLES`` - 3 cycles; a force starts a high
+  phase after a low phase of at least 6 clk_ref cycles (the off count, the
+  grant and the force flop after the old side's fall) that lasts as long as
+  clk_i stays high.
+* A forced side stays forced until its falling-edge enable is seen on (its
+  clock runs again; the first stage also samples the force, so the enable
+  takes over and, if the side is no longer wanted, turns off at a falling
+  edge) or, no longer wanted, its clock is seen stopped. So a forced enable
+  is never removed from a running clock by a clk_ref flop, outside the
+  window below.
 * Completes in bounded time whatever the clocks do: a running clock
   switches at its falling edges, a stopped one after ``STOP_CYCLES`` + 3
-  cycles; ``sel_done`` follows 2 cycles later.
-* The limit: a clock that restarts within the 3-cycle sampling window of
-  a kill or force can have one phase shortened. In vox_lbist the engine's
+  cycles; the off count and the grant add 6 cycles, ``sel_done`` one more.
+* Both clocks at most clk_ref / 4 (the external TCK at most 50 MHz): each
+  enable level then lasts longer than a synchronizer needs, so the quiet
+  count never sees a false off.
+* The limit: a clock that restarts within the 3-cycle sampling window of a
+  kill or force can have one phase shortened. In vox_lbist the engine's
   TCK is stopped low at every switch (no risk); for the external TCK such a
   shortened phase reaches the target only during T_CLK (the RESET phase's
   TRST follows) or at the end of G_CLK (target in Test-Logic-Reset). A
-  running external TCK slower than one edge per ``STOP_CYCLES`` cycles counts
-  as stopped; the default 16 (40 ns) makes every TCK at or above 12.5 MHz
-  switch by its falling edges.
-* rst_ref clears the ref flops (kill, force, counters, sel_done); the clk_i
-  flops are not reset: after power-up a running clock settles them in two
-  falling edges and a stopped one is killed or forced.
+  running external TCK slower than one edge per ``STOP_CYCLES`` cycles
+  counts as stopped; the default 16 (40 ns) makes every TCK at or above
+  12.5 MHz switch by its falling edges.
+* rst_ref clears the clk_ref flops: no side is granted during rst_ref and
+  until the first switch after it completes, so ``tgt_tck`` is low during
+  rst_sys and for about 10 cycles after it (the target's TAP is held in
+  reset by ``tgt_trst_n`` meanwhile). The clock-side flops are not reset:
+  after power-up a running clock clears them at its falling edges and a
+  stopped one is killed.
 
 Guard
 =====
@@ -555,6 +586,15 @@ low, TCK low), config sets to the parameters, records and arbiter empty,
 ``lbist_*`` 0. A run in progress is lost (no SUMMARY). With ``AUTO_START`` =
 1 a run starts at the first edge that samples rst_sys low. Synchronizer flops
 and vox_clk_mux's clock-side flops are not reset.
+
+Power-up: before the first edge that samples rst_sys high, ``tgt_trst_n``
+and ``tgt_tck`` come from flops not yet reset (selector, engine, clock
+switch) and are undefined. From that edge ``tgt_trst_n`` is low for as long
+as rst_sys lasts, which is the target's power-up TAP reset (vox_scan: at
+least 4 cycles, so hold rst_sys for 4 or more). The clock switch then
+settles by its own rules (`Clock switch (vox_clk_mux)`_). A testbench that
+starts these flops at 0 must make the first assertion of ``tgt_trst_n`` an
+edge, as at vox_scan's own power-up.
 
 Cycle budget
 ============
@@ -592,35 +632,59 @@ tgt_tdo                tgt TCK -> clk_sys  engine's ``vox_sync_bit``, sampled by
 tgt_guard_tripped      target -> clk_sys   ``vox_sync_bit`` (2)
 ext_trst_n             async -> clk_sys    ``vox_sync_bit`` (2), two equal samples
 ext_tck, tgt TCK       clk -> clk_sys      vox_clk_mux: ``vox_sync_bit`` of each clock (stop
-                                           detect) and of each enable (done)
-sel, force, kill       clk_sys -> clk_i    vox_clk_mux: s1 samples ``want``/``en_eff`` on the
-                                           falling edge of clk_i; kill is an async clear
+                                           detect), of each first stage and each enable
+grant, force, kill     clk_sys -> clk_i    vox_clk_mux: s1 samples ``grant`` and the other
+                                           side's ``en_eff`` on the falling edge of clk_i;
+                                           kill is an async clear; force gates the output
 ext_tms, ext_tdi,      ext -> target       combinational through the muxes, select from
 ext_trst_n, tgt_tdo,                       clk_sys flops changed only while the path is
 tgt_tdo_oe                                 not in use (see `TAP selector`_)
 engine tck/tms/tdi/    clk_sys -> target   clk_sys flops through the muxes
 trst_n
+owned, trst_sel,       clk_sys -> target   mux selects and gates, clk_sys flops; each changes
+ignore, rst_hold                           only while its path is unused (`TAP selector`_)
 =====================  ==================  =================================================
 
 Unit interfaces
 ===============
 
+One module per file in ``rtl/``, prefix ``vox_lbist_``; shared constants in
+``rtl/vox_lbist_defs.vh`` (included after ``rtl/vox_jtag_master_defs.vh``,
+which brings ``rtl/vox_defs.vh``). All units are clk_sys with rst_sys; the
+top level ``rtl/vox_lbist.v`` fixes every connection and registers
+``lbist_pass`` at the end of a run.
+
 =========  ====================================================================================
 unit       ports (beyond clk_sys, rst_sys)
 =========  ====================================================================================
-seq        in start, start_src, abort, guard_seen, granted, settings (half, sample delay,
-           pattern set, drive mask); integrity_judged, ext_ir_judged, chain_fail; engine
-           s_cmd, status_idle, status_tap_state, m_tdo_valid; out take, give, busy, done,
-           cause inputs (abort_hit, guard_hit), run_cycles, tdi pattern number
-pattern    in pattern_set, number; out pattern[N_BIDIR]
-check      in run_start, m_tdo handshake and data, pattern_set, drive mask, guard_level,
-           watch_guard, abort_hit; out integrity_judged, ext_ir_judged, chain_fail, cause,
+seq        in start_cmd, pattern_set, drive_mask, tdi_pattern; out tdi_number (the pattern
+           number of the next scan); in stop, integrity_judged, ext_ir_judged, check_idle
+           (checker); out own_req, in granted, released (selector); engine s_cmd
+           valid/ready/data, in eng_idle, eng_tap_state; out busy, done, run_start (strobe,
+           the start edge), start_src, run_end (strobe, the edge that raises done),
+           watch_guard, in_patterns, run_cycles
+pattern    in pattern_set, number; out pattern[N_BIDIR] (combinational)
+check      in run_start, tdo_valid, tdo_data (the engine's m_tdo, always ready),
+           drive_mask, judge_pattern; out judge_number; in guard_level, watch_guard,
+           abort_hit; out integrity_judged (4 chain words judged), ext_ir_judged (6),
+           stop (a cause latched), check_idle (no TDO word in its pipeline), cause,
            first_fail, fail_count, kinds, idcode_seen, ir_seen
-tap_sel    in take, give, engine pins, ext pins, tgt_tdo_oe; out granted, owned state,
-           tgt pins, ext_tdo_oe
-rec        in start strobe and source, done strobe, results; out m_rec
-cfg_ctrl   vox_cfg_front around the field table; out active settings, start, abort
+tap_sel    in own_req; out granted (OWNED), released (EXT), not_ext (``ignore``); engine
+           pins in; external pins in, ext_tdo, ext_tdo_oe out; target pins out, tgt_tdo,
+           tgt_tdo_oe in; instances vox_clk_mux and the ext_trst_n vox_sync_bit
+rec        in run_start, start_src, run_end, cause, first_fail, fail_count, kinds; out
+           sending (walking the pins or a record waiting), m_rec valid/ready/data
+cfg_ctrl   s_cfg; in busy, done, pass, not_ext, sending and the results; out drive_mask,
+           half, sample_dly, pattern_set (active set), start_cmd, abort_cmd (strobes of
+           accepted commands); m_rec (config records)
 =========  ====================================================================================
+
+Checker pipeline: a TDO word is registered at the edge after it is offered
+(stage A), judged at the next edge (stage B: chain checks, pin flags, first
+failing pattern, cause, stream position) and counted at the one after
+(stage C: the failing-pin count adds the pins that failed for the first time
+in that word, all of one scan word). The sequencer's waits and GIVE look at
+the position and ``check_idle``, so the results are final at done.
 
 Test plan
 =========
@@ -658,8 +722,11 @@ this page; a model of the program, the patterns and the judge):
   trst_n high; ``ext_trst_n`` held low stalls the takeover; the external TAP
   works (IDCODE read, OpenOCD) before and after a run.
 * vox_clk_mux alone: random running, stopped and restarting clocks, sel
-  changes after done: never both enables, no output pulse shorter than the
-  shorter input phase except within the stated window, done in bounded time.
+  changes after done: never both enables; every output phase at least the
+  shorter input half-period, except the low phase before a forced rise (at
+  least 6 clk_ref cycles) and a phase cut by a clock that restarts within
+  the stated window; done in bounded time; a side whose first stage still
+  holds a 1 at a select change never overlaps the new side.
 * Reset: rst_sys in every phase (target TAP reset, selector EXT, no
   SUMMARY), AUTO_START 1, random initial state.
 * Cycle budget: counting set at the defaults from the start edge to
@@ -668,22 +735,32 @@ this page; a model of the program, the patterns and the judge):
 Checkers
 ========
 
-Bound checkers (``rtl/vox_lbist_checkers.f``):
+Bound checkers (``rtl/vox_lbist_checkers.f``, with the engine's, the config
+front end's and the arbiter's own):
 
-* ``vox_lbist_chk`` (top): ``lbist_pass`` implies ``lbist_done``; busy and
-  done never both; ``ext_tdo_oe`` low while the selector is not EXT;
-  m_evt holds until ready.
+* ``vox_lbist_chk`` (top): ``lbist_pass`` implies ``lbist_done``;
+  ``ext_tdo_oe`` low while the selector is not EXT; m_evt holds until ready;
+  the engine's TCK low for at most 3H cycles at a time while the sequencer
+  is in PATTERNS.
 * ``vox_lbist_seq_chk``: s_cmd valid held until ready with data stable; the
-  engine's TCK low for at most 3H cycles at a time while the sequencer is in
-  PATTERNS; the give request only with the tracker in Test-Logic-Reset and
-  the engine idle.
+  give request drops only with the engine idle, the checker idle and the
+  tracker in Test-Logic-Reset; busy and done never both; a start only from
+  idle; the TAP requested only during a run.
 * ``vox_lbist_tap_sel_chk``: trst_sel changes only while both trst_n are
-  high; owned changes only while the clock switch selects the engine and its
-  TCK is low; state encoding.
-* ``vox_lbist_check_chk``: cause latched once per run; flags only for pins in
-  the drive mask; counts consistent with the flags.
-* ``vox_lbist_cfg_ctrl_chk``: the active set changes only in a commit cycle,
-  never while busy.
-* ``vox_clk_mux_chk``: both effective enables never high; an enable changes
-  only while its clock is low or the clock was seen stopped; ``sel_done``
-  only with the selected side on and the other off.
+  high; owned changes only while the clock switch reports the engine's TCK
+  and that TCK is low; the clock select changes only after the last switch
+  completed; granted only with the whole TAP; ``ext_tdo_oe`` low while
+  ignored; the reset values.
+* ``vox_lbist_check_chk``: the cause changes only from NONE within a run;
+  a pin flag rises only for a pin in the drive mask; the fail count equals
+  the flags whenever the pipeline is empty; each pin's kind is nonzero
+  exactly when its flag is set.
+* ``vox_lbist_cfg_ctrl_chk``: the active set changes only in a commit cycle
+  and never while busy; START/ABORT strobes only for accepted commands and
+  START never while busy; the active settings legal.
+* ``vox_lbist_rec_chk``: the record stream rule; START never overwrites a
+  waiting record; lost 0 and only types 1, 2, 4.
+* ``vox_clk_mux_chk``: both effective enables never high (at every change
+  and every clk_ref edge); kill and force only on a clock seen stopped,
+  force only with the other side seen off, never both on one side;
+  ``sel_done`` only with the selected side on alone; the reset values.
