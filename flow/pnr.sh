@@ -2,7 +2,8 @@
 # Place and route of a block (first argument, default vox_scan; build folder
 # second) with the stock OpenROAD flow on ASAP7 through finish, NUM_CORES
 # threads (default 2); then sign-off STA of the routed netlist and SPEF at WC
-# and BC, the routing check of the routed database, and flow/pnr_report.py.
+# and BC, the routing check of the routed database, and flow/pnr_report.py
+# with the block's VOX_CLOCK_PERIODS and VOX_SYNC_MODULES settings.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 block=${1:-vox_scan}
@@ -24,7 +25,7 @@ rm -rf "$work"/{results,logs,reports,objects}/"$base"
 mkdir -p "$work"
 log=$work/pnr-$block.log
 start=$(date +%s)
-(cd "$work" && "${orfs[@]}" finish) >"$log" 2>&1 || { tail -n 30 "$log"; echo "FAIL pnr-$block: flow"; exit 1; }
+(cd "$work" && "${orfs[@]}" finish) >"$log" 2>&1 || { tail -n 30 "$log"; echo "FAIL pnr-flow-$block: flow"; exit 1; }
 elapsed=$(($(date +%s) - start))
 
 results=$work/results/$base
@@ -42,13 +43,13 @@ done
 sta_run() {
   VOX_DESIGN=$block VOX_NETLIST=$results/6_final.v VOX_SPEF=$results/6_final.spef VOX_SDC=$sdc \
     VOX_CORNERS="$1" sta -no_init -exit "$root/flow/sta_report.tcl" >"$out/$2.log" 2>&1 \
-    || { tail -n 20 "$out/$2.log"; echo "FAIL pnr-$block: STA $1"; exit 1; }
+    || { tail -n 20 "$out/$2.log"; echo "FAIL pnr-flow-$block: STA $1"; exit 1; }
 }
 sta_run "WC BC" sta
 sta_run WC sta_WC
 sta_run BC sta_BC
 VOX_ODB=$results/6_final.odb openroad -no_init -exit "$root/flow/pnr_check.tcl" >"$out/route_check.log" 2>&1 \
-  || { tail -n 20 "$out/route_check.log"; echo "FAIL pnr-$block: route check"; exit 1; }
-periods=$(cd "$work" && "${orfs[@]}" --no-print-directory print-VOX_CLOCK_PERIODS | sed -n 's/^VOX_CLOCK_PERIODS: //p')
-python3 "$root/flow/pnr_report.py" --work "$work" --block "$block" --signoff "$out" \
-  --periods "$periods" --elapsed "$elapsed"
+  || { tail -n 20 "$out/route_check.log"; echo "FAIL pnr-flow-$block: route check"; exit 1; }
+setting() { (cd "$work" && "${orfs[@]}" --no-print-directory "print-$1" | sed -n "s/^$1: //p"); }
+python3 "$root/flow/pnr_report.py" "$work" "$block" "$out" "$(setting VOX_CLOCK_PERIODS)" \
+  "$(setting VOX_SYNC_MODULES)" "$elapsed"

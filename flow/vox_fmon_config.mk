@@ -12,13 +12,16 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
-# Synchronizer flops stay intact, as for vox_scan: no retiming anywhere,
+# Synchronizer flops stay intact, as for vox_scan: no retiming anywhere, and
 # vox_sync_bit and vox_reset_sync (inside the bundle handshakes and the
-# record FIFO too) keep their hierarchy through synthesis, and after
-# synthesis the nets inside each chain are dont_touch.
+# record FIFO too) keep their hierarchy through synthesis; nothing in a chain
+# is dont_touch, so hold repair can buffer a stage-to-stage net. The limit
+# comparators keep theirs, so that the self-test exercises the gates that
+# judge.
 export SYNTH_RETIME_MODULES =
 export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/flow/keep_hierarchy_synth.tcl
-export VOX_KEEP_MODULES = vox_sync_bit vox_reset_sync vox_fmon_limit_compare
+export VOX_SYNC_MODULES = vox_sync_bit vox_reset_sync
+export VOX_KEEP_MODULES = $(VOX_SYNC_MODULES) vox_fmon_limit_compare
 export POST_SYNTH_TCL = $(PROJECT_ROOT)/flow/keep_sync_place.tcl
 
 export CORNER = WC
@@ -26,10 +29,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Hold repair aims at 20 ps of slack, not 0, as for vox_scan: routed
-# parasitics take a few ps more from the shortest paths, and the sign-off
-# check is on the routed figures.
-export HOLD_SLACK_MARGIN = 20
+# Hold repair aims at 25 ps of slack, as for vox_scan, so that the routed
+# hold slack keeps 20 ps at BC (detailed-route parasitics take a few ps from
+# the shortest paths); the sign-off check is on the routed figures.
+export HOLD_SLACK_MARGIN = 25
 
 # The clock periods in ps (clk_sys from the requirements, clk_ref from the
 # block's architecture); `make pnr` fails unless the SDC, as the sign-off

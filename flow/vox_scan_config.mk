@@ -13,14 +13,16 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
 # Synchronizer flops stay intact: no retiming anywhere (the flow retimes only
-# the modules listed here), vox_sync_bit and vox_reset_sync keep their
-# hierarchy through synthesis (no merging of twin chains, no optimization
-# across the boundary), and after synthesis the nets inside each chain are
-# dont_touch for placement, CTS and repair. `make pnr` checks that every
-# elaborated chain flop reaches the routed netlist.
+# the modules listed here), and the synchronizer wrappers (VOX_SYNC_MODULES)
+# keep their hierarchy through synthesis (no merging of twin chains, no
+# optimization across the boundary). Nothing in a chain is dont_touch, so hold
+# repair can buffer a stage-to-stage net (flow/keep_sync_place.tcl says why);
+# `make pnr-vox_scan` checks that every elaborated chain flop is a flop in the
+# routed netlist fed by its previous stage through buffers or inverters only.
 export SYNTH_RETIME_MODULES =
 export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/flow/keep_hierarchy_synth.tcl
-export VOX_KEEP_MODULES = vox_sync_bit vox_reset_sync
+export VOX_SYNC_MODULES = vox_sync_bit vox_reset_sync
+export VOX_KEEP_MODULES = $(VOX_SYNC_MODULES)
 export POST_SYNTH_TCL = $(PROJECT_ROOT)/flow/keep_sync_place.tcl
 
 export CORNER = WC
@@ -28,10 +30,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Hold repair (after CTS and after global route) aims at 20 ps of slack, not
-# 0: routed parasitics take a few ps more from the shortest paths (a flop's
-# own Q-to-D toggle at BC), and the sign-off check is on the routed figures.
-export HOLD_SLACK_MARGIN = 20
+# Hold repair (after CTS and after global route) aims at 25 ps of slack, so
+# that the routed hold slack keeps 20 ps at BC: detailed-route parasitics
+# took about 2 ps from the shortest paths repaired on global-route
+# parasitics (a TAP shift stage, a flop's own Q-to-D toggle; measured by
+# `make pnr-vox_scan`), and the sign-off check is on the routed figures.
+export HOLD_SLACK_MARGIN = 25
 
 # The requirements' clock periods in ps; `make pnr` fails unless the SDC, as
 # the sign-off STA reads it, sets exactly these.

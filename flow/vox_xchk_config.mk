@@ -11,8 +11,10 @@ export SDC_FILE = $(PROJECT_ROOT)/constraints/vox_xchk.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
-# The block has no synchronizer and nothing to retime.
+# The block has no synchronizer (`make pnr-vox_xchk` checks that none is
+# elaborated or routed) and nothing to retime.
 export SYNTH_RETIME_MODULES =
+export VOX_SYNC_MODULES =
 # The per-pin comparators keep their hierarchy, so that the self-test
 # exercises the XORs that judge (the injection cannot be folded into them).
 export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/flow/keep_hierarchy_synth.tcl
@@ -23,10 +25,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Hold repair (after CTS and after global route) aims at 20 ps of slack, not
-# 0, as for vox_scan: routed parasitics take a few ps more from the shortest
-# paths, and the sign-off check is on the routed figures.
-export HOLD_SLACK_MARGIN = 20
+# Hold repair (after CTS and after global route) aims at 25 ps of slack, as
+# for vox_scan, so that the routed hold slack keeps 20 ps at BC (aiming at
+# 20 ps left it just below 20 ps in `make pnr-vox_xchk`); the sign-off check
+# is on the routed figures.
+export HOLD_SLACK_MARGIN = 25
 
 # The requirements' clock period in ps; `make pnr` fails unless the SDC, as
 # the sign-off STA reads it, sets exactly this.
