@@ -10,7 +10,10 @@ DEFS := rtl/vox_scan_defs.vh
 
 # Simulation: assertions on, random initial state (seeded per run by
 # run_seeds.sh). Lint warnings are the lint target's job, not the simulator's.
-VSIM_FLAGS := --binary --timing --assert -j 0 -Irtl -Itests/unit/common \
+# VSIM_JOBS: threads of each Verilator build; make -jN runs N builds at once,
+# so 2 a build, and 1 in the mutant copies (one copy per core).
+VSIM_JOBS ?= 2
+VSIM_FLAGS := --binary --timing --assert -j $(VSIM_JOBS) -Irtl -Itests/unit/common \
 	--x-initial unique --x-assign unique -Wno-lint -Wno-style \
 	-CFLAGS -O1
 

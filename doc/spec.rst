@@ -776,7 +776,7 @@ once per module, over all instances, parameter sets and runs. A generate
 branch that no tested parameter set elaborates has no points, and a
 continuous assignment without ``?:`` has none either: neither is measured.
 
-Exclusions are kept in ``tests/coverage_exclusions.txt``, one a line (file,
+Exclusions are kept in ``tests/coverage_exclusions_vox_scan.txt``, one a line (file,
 point kind, the source line, the reason); an excluded point leaves both
 figures. Each exclusion names a point that the design cannot reach, or an RTL
 file that has no point at all (the top level: instances and wiring only).

@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
-"""Coverage report of make coverage: merges the passing runs' coverage files
-with verilator_coverage, applies the exclusions, prints line and branch
-figures per RTL file and overall and every cover point, and fails below
-target, on a failed run, on a cover point at 0 and on anything it cannot
-read (doc/spec.rst, Test plan and coverage)."""
+"""Coverage report of make coverage-<block>: merges the passing runs' coverage
+files with verilator_coverage, applies the block's exclusions, prints line and
+branch figures per RTL file and overall and every cover point, and fails below
+target, on a failed run, on a cover point at 0 and on anything it cannot read
+(doc/spec.rst, Test plan and coverage)."""
 
 import argparse
 import os
@@ -11,18 +11,13 @@ import re
 import subprocess
 import sys
 
-TARGET_PERCENT = 90.0
-# Decision arms, by Verilator 5.052's point type and comment. Every other
-# line-type point is a statement block; any other pair is not understood.
-BRANCH_KINDS = {
-    ("branch", "if"), ("branch", "else"), ("branch", "cond_then"), ("branch", "cond_else"),
-    ("line", "if"), ("line", "else"), ("line", "elsif"), ("line", "case"),
-}
-LINE_KINDS = {("line", "block")}
-# Exclusion kind of an RTL file that has no points at all.
-NO_POINTS = "no-points"
-COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*(cover\b.*)?$")
-
+TARGET = 90.0
+# Verilator 5.052's (type, comment) pairs: decision arms, and statement blocks
+# that are no arm. Any other pair on an RTL file is not understood.
+BRANCH = {("branch", c) for c in ("if", "else", "cond_then", "cond_else")} | \
+    {("line", c) for c in ("if", "else", "elsif", "case")}
+LINE = {("line", "block")}
+NO_POINTS = "no-points"  # exclusion kind of an RTL file without any point
 failures = []
 
 
@@ -31,85 +26,53 @@ def fail(text):
     print("FAIL " + text)
 
 
-def normalized(text):
-    return " ".join(text.split())
-
-
 def read_points(path):
-    """Points of a coverage file as (fields, count); any other line fails."""
-    points = []
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.rstrip("\n")
-            if not line or line.startswith("#"):
-                continue
-            match = re.match(r"^C '(.*)' (\d+)$", line)
-            if not match:
-                fail("%s:%d: unparsed line" % (path, number))
-                continue
-            fields = {}
-            for item in match.group(1).split("\x01")[1:]:
-                key, sep, value = item.partition("\x02")
-                if not sep:
-                    fail("%s:%d: unparsed field %r" % (path, number, item))
-                fields[key] = value
-            for key in ("f", "l", "t", "page", "o"):
-                if key not in fields:
-                    fail("%s:%d: point without field %s" % (path, number, key))
-            points.append((fields, int(match.group(2))))
-    return points
-
-
-def span_lines(fields):
-    """Source lines the point's statements stand on (S), else its own line."""
-    lines = set()
-    for part in fields.get("S", "").split(","):
-        if not part:
+    """(fields, count) of each point of a coverage file; any other line fails."""
+    for number, line in enumerate(open(path, encoding="utf-8", errors="replace"), 1):
+        match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
+        items = match.group(1).split("\x01")[1:] if match else []
+        fields = dict(item.partition("\x02")[::2] for item in items)
+        missing = [key for key in ("f", "l", "t", "page", "o") if key not in fields]
+        if not line.strip() or line.startswith("#"):
             continue
-        low, _, high = part.partition("-")
-        lines.update(range(int(low), int(high or low) + 1))
-    return lines or {int(fields["l"])}
+        if not match or missing or any("\x02" not in item for item in items):
+            fail("%s:%d: unparsed line or point without field %s" % (path, number, missing))
+            continue
+        yield fields, int(match.group(2))
 
 
 def read_exclusions(path, rtl_files):
-    """Exclusions as dicts: file, kind, source line number, text, reason."""
-    exclusions = []
-    with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.strip()
-            if not line or line.startswith("#"):
-                continue
-            parts = [part.strip() for part in line.split("|")]
-            where = "%s:%d" % (path, number)
-            if len(parts) != 4 or not all(parts):
-                fail(where + ": an exclusion is 'file | kind | source line | reason', each given")
-                continue
-            rtl_file, kind, text, reason = parts
-            if rtl_file not in rtl_files:
-                fail(where + ": %s is not an RTL file of the block" % rtl_file)
-                continue
-            if kind == NO_POINTS:
-                # A file without a statement that Verilator counts.
-                exclusions.append({"file": rtl_file, "kind": kind, "line": 0, "text": text,
-                                   "reason": reason, "where": where, "points": 0})
-                continue
-            if kind not in {comment for _, comment in BRANCH_KINDS | LINE_KINDS}:
-                fail(where + ": unknown point kind %r" % kind)
-                continue
-            with open(rtl_file, encoding="utf-8") as source:
-                found = [idx for idx, src in enumerate(source, 1)
-                         if normalized(src) == normalized(text)]
+    """Exclusions 'file | kind | source line | reason' as dicts."""
+    rules = []
+    for number, raw in enumerate(open(path, encoding="utf-8"), 1):
+        parts = [part.strip() for part in raw.split("|")]
+        where = "%s:%d" % (path, number)
+        if not raw.strip() or raw.lstrip().startswith("#"):
+            continue
+        if len(parts) != 4 or not all(parts):
+            fail(where + ": an exclusion is 'file | kind | source line | reason', each given")
+        elif parts[0] not in rtl_files:
+            fail(where + ": %s is not an RTL file of the block" % parts[0])
+        elif parts[1] != NO_POINTS and parts[1] not in {kind for _, kind in BRANCH | LINE}:
+            fail(where + ": unknown point kind %r" % parts[1])
+        else:
+            found = [0] if parts[1] == NO_POINTS else \
+                [i for i, src in enumerate(open(parts[0], encoding="utf-8"), 1)
+                 if src.split() == parts[2].split()]
             if len(found) != 1:
                 fail(where + ": source line %r found %d times in %s, not once"
-                     % (text, len(found), rtl_file))
+                     % (parts[2], len(found), parts[0]))
                 continue
-            exclusions.append({"file": rtl_file, "kind": kind, "line": found[0],
-                               "text": text, "reason": reason, "where": where, "points": 0})
-    return exclusions
+            rules.append(dict(file=parts[0], kind=parts[1], line=found[0], reason=parts[3],
+                              where=where, points=0))
+    return rules
 
 
-def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+def figure(hit, total, what):
+    value = 100.0 * hit / total if total else 100.0
+    if value < TARGET:
+        fail("%s %.1f%% below the %.0f%% target" % (what, value, TARGET))
+    return "%5d/%-5d %6.1f%% %s" % (hit, total, value, "  " if value >= TARGET else "<<")
 
 
 def main():
@@ -117,192 +80,143 @@ def main():
     parser.add_argument("--runs", required=True, help="folder of <run>.status and <run>.dat")
     parser.add_argument("--out", required=True, help="folder for the merged file and annotation")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--cover-file", required=True, help="file of the test plan's cover points")
+    parser.add_argument("--cover-file", help="the test plan's cover points, if the block has any")
     parser.add_argument("--rtl", nargs="+", required=True, help="the block's RTL files")
     parser.add_argument("run_names", nargs="+")
     args = parser.parse_args()
-
     rtl_files = [os.path.normpath(name) for name in args.rtl]
 
-    # ------------------------------------------------------------ runs
     dat_files = []
     for run in args.run_names:
-        status_path = os.path.join(args.runs, run + ".status")
-        dat_path = os.path.join(args.runs, run + ".dat")
-        status = open(status_path).read().strip() if os.path.exists(status_path) else "MISSING"
+        base = os.path.join(args.runs, run)
+        status = open(base + ".status").read().strip() if os.path.exists(base + ".status") else "MISSING"
         if status != "PASS":
-            fail("run %s: %s (log: %s)" % (run, status, os.path.join(args.runs, run + ".log")))
-        elif not os.path.exists(dat_path):
-            fail("run %s passed but wrote no coverage file %s" % (run, dat_path))
+            fail("run %s: %s (log: %s.log)" % (run, status, base))
+        elif not os.path.exists(base + ".dat"):
+            fail("run %s passed but wrote no coverage file %s.dat" % (run, base))
         else:
-            dat_files.append(dat_path)
+            dat_files.append(base + ".dat")
     print("coverage: %d runs, %d passed with a coverage file" % (len(args.run_names), len(dat_files)))
     if not dat_files:
         fail("no coverage data")
         return 1
-
     merged = os.path.join(args.out, "merged.dat")
-    annotated = os.path.join(args.out, "annotated")
     for command in (["verilator_coverage", "--write", merged] + dat_files,
-                    ["verilator_coverage", "--annotate", annotated, "--annotate-all",
-                     "--annotate-points", merged]):
+                    ["verilator_coverage", "--annotate", os.path.join(args.out, "annotated"),
+                     "--annotate-all", "--annotate-points", merged]):
         try:
             result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                     universal_newlines=True, check=False)
         except OSError as error:
-            fail("%s: %s" % (command[0], error))
-            return 1
-        if result.returncode != 0:
+            result = subprocess.CompletedProcess(command, 1, str(error))
+        if result.returncode:
             print(result.stdout)
             fail("%s exited with %d" % (" ".join(command[:2]), result.returncode))
             return 1
-    print("coverage: merged into %s, annotated sources in %s" % (merged, annotated))
 
-    # ------------------------------------------------------------ points
     # A point of a module counts once, over every instance, parameter set and
-    # run: its key leaves the hierarchy out.
-    rtl_points = {}
-    user_points = {}
+    # run: its key leaves the hierarchy out. S names its statements' lines.
+    points, user = {}, {}
     for fields, count in read_points(merged):
-        path = os.path.normpath(fields.get("f", ""))
-        kind = (fields.get("t"), fields.get("o"))
-        if fields.get("t") == "user":
-            key = (fields.get("page", ""), fields.get("o", ""))
-            user_points[key] = user_points.get(key, 0) + count
-            continue
-        if path not in rtl_files:
-            continue
-        if kind not in BRANCH_KINDS and kind not in LINE_KINDS:
-            fail("%s:%s: point of unknown kind type=%s comment=%s" % (path, fields["l"], kind[0], kind[1]))
-            continue
-        key = (path, int(fields["l"]), fields.get("n", ""), kind)
-        entry = rtl_points.setdefault(key, {"count": 0, "lines": span_lines(fields)})
-        entry["count"] += count
+        kind = (fields["t"], fields["o"])
+        path = os.path.normpath(fields["f"])
+        if fields["t"] == "user":
+            # A parameter set's copy of a cover module is the same module.
+            page = re.sub(r"__\w*$", "", fields["page"])
+            user.setdefault(fields["o"], {}).setdefault(page, 0)
+            user[fields["o"]][page] += count
+        elif path in rtl_files and kind not in BRANCH | LINE:
+            fail("%s:%s: point of unknown kind type=%s comment=%s" % (path, fields["l"], *kind))
+        elif path in rtl_files:
+            lines = set()
+            for low, _, high in (part.partition("-") for part in fields.get("S", "").split(",") if part):
+                lines.update(range(int(low), int(high or low) + 1))
+            entry = points.setdefault((path, int(fields["l"]), fields.get("n", ""), kind),
+                                      {"count": 0, "lines": lines or {int(fields["l"])}})
+            entry["count"] += count
 
-    exclusions = read_exclusions(args.exclusions, rtl_files)
+    rules = read_exclusions(args.exclusions, rtl_files)
     excluded = set()
-    for key, entry in rtl_points.items():
-        for rule in exclusions:
-            if key[0] == rule["file"] and key[1] == rule["line"] and key[3][1] == rule["kind"]:
-                rule["points"] += 1
-                excluded.add(key)
-                if entry["count"]:
-                    fail("%s: excluded point is hit %d times, so its reason does not hold"
-                         % (rule["where"], entry["count"]))
-    no_points_files = set()
-    for rule in exclusions:
-        if rule["kind"] == NO_POINTS:
-            has_points = any(key[0] == rule["file"] for key in rtl_points)
-            if has_points:
-                fail("%s: %s is declared without points but has some" % (rule["where"], rule["file"]))
-            no_points_files.add(rule["file"])
-            continue
-        if not rule["points"]:
+    for rule in rules:
+        matched = [key for key in points if key[0] == rule["file"] and
+                   (rule["kind"] == NO_POINTS or (key[1], key[3][1]) == (rule["line"], rule["kind"]))]
+        rule["points"] = len(matched)
+        if rule["kind"] == NO_POINTS and matched:
+            fail("%s: %s is declared without points but has some" % (rule["where"], rule["file"]))
+        elif not matched and rule["kind"] != NO_POINTS:
             fail("%s: exclusion matches no point (%s line %d, %s)"
                  % (rule["where"], rule["file"], rule["line"], rule["kind"]))
+        for key in matched if rule["kind"] != NO_POINTS else []:
+            excluded.add(key)
+            if points[key]["count"]:
+                fail("%s: excluded point is hit %d times, so its reason does not hold"
+                     % (rule["where"], points[key]["count"]))
 
-    # ------------------------------------------------------------ figures
-    print()
-    print("%-28s %22s %22s %9s" % ("RTL file", "lines", "branches", "excluded"))
-    totals = {"lines": [0, 0], "branches": [0, 0]}
+    print("\n%-28s %22s %22s %9s" % ("RTL file", "lines", "branches", "excluded"))
+    totals = [0, 0, 0, 0]
     uncovered = []
     for path in rtl_files:
-        keys = [key for key in rtl_points if key[0] == path]
-        if not keys and path in no_points_files:
-            print("%-28s %22s %22s %9s" % (path, "no points", "no points", "-"))
-            continue
+        keys = [key for key in points if key[0] == path]
         if not keys:
-            fail("%s: no coverage points in any run" % path)
+            if any(r["file"] == path and r["kind"] == NO_POINTS for r in rules):
+                print("%-28s %22s %22s %9s" % (path, "no points", "no points", "-"))
+            else:
+                fail("%s: no coverage points in any run" % path)
             continue
-        # A source line is covered when a counted point standing on it is hit.
-        line_hit = {}
-        for key in keys:
-            if key in excluded:
-                continue
-            for number in rtl_points[key]["lines"]:
-                line_hit[number] = line_hit.get(number, False) or rtl_points[key]["count"] > 0
-        arms = [key for key in keys if key[3] in BRANCH_KINDS and key not in excluded]
-        arm_hit = [key for key in arms if rtl_points[key]["count"] > 0]
-        figures = {"lines": (sum(line_hit.values()), len(line_hit)),
-                   "branches": (len(arm_hit), len(arms))}
-        cells = []
-        for name in ("lines", "branches"):
-            hit, total = figures[name]
-            totals[name][0] += hit
-            totals[name][1] += total
-            met = percent(hit, total) >= TARGET_PERCENT
-            if not total:
-                cells.append("%5d/%-5d %7s   " % (hit, total, "-"))
-                continue
-            cells.append("%5d/%-5d %6.1f%% %s" % (hit, total, percent(hit, total), "  " if met else "<<"))
-            if not met:
-                fail("%s: %s %.1f%% below the %.0f%% target" % (path, name, percent(hit, total), TARGET_PERCENT))
-        print("%-28s %22s %22s %9d" % (path, cells[0], cells[1], len([k for k in keys if k in excluded])))
-        with open(path, encoding="utf-8") as source:
-            text = source.read().splitlines()
-        for number in sorted(n for n, hit in line_hit.items() if not hit):
-            uncovered.append("%s:%d line: %s" % (path, number, text[number - 1].strip()))
-        for key in sorted(set(arms) - set(arm_hit)):
-            uncovered.append("%s:%d %s arm: %s" % (path, key[1], key[3][1], text[key[1] - 1].strip()))
-    overall = []
-    for name in ("lines", "branches"):
-        hit, total = totals[name]
-        met = percent(hit, total) >= TARGET_PERCENT
-        overall.append("%5d/%-5d %6.1f%% %s" % (hit, total, percent(hit, total), "  " if met else "<<"))
-        if not met:
-            fail("overall %s %.1f%% below the %.0f%% target" % (name, percent(hit, total), TARGET_PERCENT))
-    print("%-28s %22s %22s %9d" % ("overall", overall[0], overall[1], len(excluded)))
-    for name in ("lines", "branches"):
-        hit, total = totals[name]
-        value = percent(hit, total)
+        counted = [key for key in keys if key not in excluded]
+        line_hit = {}  # a source line is covered when a point standing on it is hit
+        for key in counted:
+            for number in points[key]["lines"]:
+                line_hit[number] = line_hit.get(number, False) or points[key]["count"] > 0
+        arms = [key for key in counted if key[3] in BRANCH]
+        missed_arms = [key for key in arms if not points[key]["count"]]
+        figures = [sum(line_hit.values()), len(line_hit), len(arms) - len(missed_arms), len(arms)]
+        totals = [a + b for a, b in zip(totals, figures)]
+        print("%-28s %22s %22s %9d" % (path, figure(figures[0], figures[1], path + ": lines"),
+              figure(figures[2], figures[3], path + ": branches") if arms else
+              "%5d/%-5d %7s   " % (0, 0, "-"), len(keys) - len(counted)))
+        text = open(path, encoding="utf-8").read().splitlines()
+        uncovered += ["%s:%d line: %s" % (path, n, text[n - 1].strip())
+                      for n in sorted(n for n, hit in line_hit.items() if not hit)]
+        uncovered += ["%s:%d %s arm: %s" % (path, key[1], key[3][1], text[key[1] - 1].strip())
+                      for key in sorted(missed_arms)]
+    print("%-28s %22s %22s %9d" % ("overall", figure(totals[0], totals[1], "overall lines"),
+                                    figure(totals[2], totals[3], "overall branches"), len(excluded)))
+    for name, (hit, total) in (("lines", totals[0:2]), ("branches", totals[2:4])):
+        value = 100.0 * hit / total if total else 100.0
         print("FIGURE coverage_%s value=%.1f%% target=>=%.0f%% %s"
-              % (name, value, TARGET_PERCENT, "met" if value >= TARGET_PERCENT else "MISSED"))
+              % (name, value, TARGET, "met" if value >= TARGET else "MISSED"))
     for line in uncovered:
         print("UNCOVERED " + line)
-    for rule in exclusions:
-        if rule["kind"] == NO_POINTS:
-            print("EXCLUDED %s %s: %s" % (rule["file"], rule["kind"], rule["reason"]))
-            continue
-        print("EXCLUDED %s:%d %s (%d point%s): %s" % (rule["file"], rule["line"], rule["kind"],
-              rule["points"], "" if rule["points"] == 1 else "s", rule["reason"]))
+    for rule in rules:
+        where = rule["file"] if rule["kind"] == NO_POINTS else "%s:%d" % (rule["file"], rule["line"])
+        print("EXCLUDED %s %s (%d points): %s" % (where, rule["kind"], rule["points"], rule["reason"]))
 
-    # ------------------------------------------------------------ cover points
+    # Cover points: every c_* label of the cover file once in the data and
+    # hit; any other cover in the data must be hit too.
     declared = []
-    with open(args.cover_file, encoding="utf-8") as handle:
-        for raw in handle:
-            match = COVER_LABEL.match(raw)
-            if match:
-                declared.append(match.group(1))
-    if not declared:
-        fail("%s: no cover points found" % args.cover_file)
-    counts_by_label = {}
-    for (page, label), count in user_points.items():
-        counts_by_label.setdefault(label, []).append((page, count))
-    print()
-    print("cover points (%d declared in %s)" % (len(declared), args.cover_file))
-    for label in declared:
-        entries = counts_by_label.get(label)
-        if not entries:
+    if args.cover_file:
+        declared = [m.group(1) for m in map(re.compile(r"^\s*(c_\w+)\s*:\s*(cover\b.*)?$").match,
+                                            open(args.cover_file, encoding="utf-8")) if m]
+        if not declared:
+            fail("%s: no cover points found" % args.cover_file)
+    print("\ncover points (%d declared in %s)" % (len(declared), args.cover_file or "no cover file"))
+    for label in declared + sorted(set(user) - set(declared)):
+        pages = user.get(label, {})
+        if not pages:
             fail("cover point %s: not in the coverage data (never compiled or bound)" % label)
-            continue
-        if len(entries) > 1:
+        elif label in declared and len(pages) > 1:
             fail("cover point %s: label used in more than one cover module" % label)
-        page, count = entries[0]
-        print("COVER %-40s %10d  %s" % (label, count, page.replace("v_user/", "")))
-        if count == 0:
-            fail("cover point %s: never hit" % label)
-    for label in sorted(set(counts_by_label) - set(declared)):
-        for page, count in counts_by_label[label]:
-            print("COVER %-40s %10d  %s (not in %s)" % (label, count, page.replace("v_user/", ""),
-                                                     args.cover_file))
-            if count == 0:
+        for page, count in sorted(pages.items()):
+            print("COVER %-40s %10d  %s%s" % (label, count, page.replace("v_user/", ""),
+                                             "" if label in declared else " (not declared)"))
+            if not count:
                 fail("cover point %s: never hit" % label)
 
-    print()
     if failures:
-        print("FAIL coverage: %d check(s) failed" % len(failures))
+        print("\nFAIL coverage: %d check(s) failed" % len(failures))
         return 1
-    print("PASS coverage")
+    print("\nPASS coverage")
     return 0
 
 

@@ -1,4 +1,4 @@
-# Mutant c13 (mutants.tsv): the TAP controller with its default branch
+# Mutant c13 of vox_scan.tsv: the TAP controller with its default branch
 # changed, against the original file that run_mutants.sh keeps in build/gold/.
 [gold]
 read_verilog -Irtl build/gold/rtl/vox_scan_tap_ctrl.v
