@@ -228,16 +228,26 @@ any order, overlap and length (at power-up too), with no reset-order rule.
    +-----------------------+  code[1:0] ----------> sync -> +----------------------+
    | code = state          |                                | armed, held, ack     |
    |  SYNC IDLE WORD CANCEL|  <- sync <---------- echo[1:0] | echo <- code seen    |
-   |  echo match (2 edges) |  <- sync <- catch <------- ack |                      |
-   |                       |  <- sync <- catch <- dst_rst   |                      |
+   |  echo match (STAGES   |  <- sync <- catch <------- ack |                      |
+   |  edges in a row)      |  <- sync <- catch <- dst_rst   | (or not armed)       |
+   | src_rst registered ---|--------------------------------|-> relay -+          |
+   | returned <- return <--|--------------------------------|----------+          |
    | data register ========|================================|=> m_data             |
    +-----------------------+                                +----------------------+
 
 ``sync`` is a ``vox_sync_bit`` of ``STAGES`` flops per bit on the receiving
 clock; ``catch`` is a ``vox_reset_sync`` on src_clk, which sets at once on
 its input, however short, even with src_clk stopped, and releases
-``STAGES`` src_clk edges after the input falls. ``dst_rst`` is registered
-on dst_clk before its catch. Every crossing starts at a flop.
+``STAGES`` src_clk edges after the input falls. ``dst_rst`` (high also
+while the destination is not armed, see Destination) is registered on
+dst_clk before its catch. The source reset's *round trip*: src_rst is
+registered on src_clk and sets the *relay*, a ``vox_reset_sync`` on
+dst_clk, whose output sets the *return*, a ``vox_reset_sync`` on src_clk.
+Both set at once, so the *returned* level is high from the edge after any
+edge that samples src_rst (never a stale low), and falls ``STAGES``
+destination edges after the reset ends and then ``STAGES`` source edges.
+Set by the source's own reset and released by a reset synchronizer, it is
+read on src_clk without a further ``sync``. Every crossing starts at a flop.
 
 ================  ====  =====  ==========================================================
 port              dir   width  notes
@@ -245,6 +255,7 @@ port              dir   width  notes
 src_clk, src_rst  in    1      src_rst synchronous, active high
 s_valid           in    1      a word to send
 s_ready           out   1      IDLE, acknowledge seen low, no destination reset seen
+                               (a destination not yet armed counts as reset)
 s_data            in    WIDTH
 s_delivered       out   1      pulse: the word in flight was taken by the destination
 s_dropped         out   1      pulse: the word in flight will never be taken
@@ -263,14 +274,15 @@ The source's state is the 2-bit *code* the destination sees, ``{request,
 mark}``. Every step changes one bit, so the destination sees the old or the
 new code; only a reset out of WORD changes both bits, and neither mix of
 those two codes is WORD. The *echo* is the code as the destination sees it;
-it *matches* when it equals the source's code at two edges in a row (so a
-mix sampled while two echo bits change together is never a match).
+it *matches* when it equals the source's code at ``STAGES`` edges in a row
+in one state (so neither a mix sampled while two echo bits change together
+nor the echo synchronizer's power-up content is a match).
 
 =======  ====  =====================================================================
 state    code  per edge
 =======  ====  =====================================================================
-SYNC     01    reset state, and after a cancel. Echo matches and acknowledge seen
-               low -> IDLE
+SYNC     01    reset state, and after a cancel. Echo matches, acknowledge seen low
+               and the reset's round trip returned (returned low) -> IDLE
 IDLE     00    ``s_ready`` = acknowledge seen low and no destination reset seen. A
                *send*, ``s_valid and s_ready and not src_rst``: data register <-
                ``s_data``, -> WORD
@@ -294,11 +306,15 @@ Destination
   source does meanwhile.
 * A *take*, ``m_valid and m_ready``: ``ack`` <- 1. ``ack`` <- 0 at an edge
   at which the request bit is seen low and nothing is taken.
-* ``armed`` <- 1 at the first edge at which the request bit is seen low;
-  a word is offered only once armed.
-* ``echo`` <- the code seen, except while a word is held (the echo then
-  keeps its value).
-* dst_rst clears ``ack``, ``held``, ``armed`` and ``echo`` (00).
+* ``armed`` <- 1 at the first edge at which the request bit has been seen
+  low at ``STAGES`` edges in a row since dst_rst; a word is offered only
+  once armed. Until then the destination is shown to the source as reset
+  (its registered dst_rst stays high), so the source sends nothing to it.
+* ``echo`` <- the code seen, except while ``held`` (the echo then keeps its
+  value). So the echo takes WORD at the edge that first offers a word and
+  shows WORD until the word is taken.
+* dst_rst clears ``ack``, ``held``, ``armed``, the run of request-low
+  edges and ``echo`` (00).
 
 What the source learns
 ----------------------
@@ -317,6 +333,12 @@ source reset while in flight        delivered once if the        neither: the so
                                     (``m_valid``), else dropped
 ==================================  ===========================  =================================
 
+A word in flight at src_rst is offered only if the destination's code
+synchronizer had already sampled its WORD: then it is offered within
+``STAGES`` destination edges of the reset, and held until taken. A word
+sent less than one destination cycle before src_rst is therefore
+usually dropped, an older one usually delivered.
+
 No word is delivered that was not sent, none twice, and none changes while
 in flight. Why, in short:
 
@@ -330,25 +352,43 @@ in flight. Why, in short:
   word never taken and never taken after, ``s_delivered`` only for a taken
   one.
 * After dst_rst the destination offers nothing until it has seen the
-  request bit low (``armed``). The source lowers it only after the word in
-  flight is delivered or dropped, so a word taken before the reset is never
-  taken again, and a word seen after it was sent after the reset's cancel.
-* After src_rst the source waits in SYNC for the echo of SYNC: the
-  destination has then seen every code older than SYNC, so no older WORD
-  can still reach it, and a word it held has been taken (the echo waits for
-  the take). The acknowledge back at 0 ends any take. Only then does the
-  source send, and change its data register, again.
+  request bit low at ``STAGES`` edges in a row (``armed``), and the source
+  sees it as reset until then, so it sends nothing to a destination that
+  could not offer the word. The source lowers the request only after the
+  word in flight is delivered or dropped, so a word taken before the reset
+  is never taken again, and a word seen after it was sent after the
+  reset's cancel.
+* After src_rst the source waits in SYNC for the echo of SYNC and for the
+  reset's round trip. The echo alone is not enough: it may predate the
+  reset (a fast source passes through IDLE and WORD unseen by a slow
+  destination, or a held word kept an older echo), and stale echoes can
+  pile up over repeated resets. The returned level falls only once the
+  code synchronizer has been filled, at ``STAGES`` destination edges,
+  with codes of the reset source, so no WORD from before the reset can be
+  offered after that edge. The echo read after the return was set no
+  earlier than that edge: a SYNC there means no word was held (a held word
+  shows WORD) nor offered at that edge. A word held before has been taken
+  (its echo shows WORD until then); the acknowledge back at 0 ends any
+  take. Only then does the source send, and change its data register,
+  again.
 * The source sends only from IDLE with the acknowledge seen low, after the
   previous word was resolved.
 
-Before a side's first reset its flops are unknown, which is harmless. A
-source not yet reset sends nothing, and its frozen code is never taken as a
-word: the destination offers a word only after it has seen the request bit
-low and then WORD, and a frozen code does not change. A destination not yet
-reset takes nothing while its clock is stopped, and its first reset is
-caught and cancels a word sent to it meanwhile. Each reset must be applied
-once at power-up (at least one edge of its clock); their order does not
-matter.
+Before a side's first reset its flops are unknown, and so is the content
+of every synchronizer. A source not yet reset sends nothing, and its frozen
+code is never taken as a word: after dst_rst the destination arms only
+once it has seen the request bit low at ``STAGES`` edges in a row. At most
+``STAGES`` - 1 of those can be the code synchronizer's power-up content,
+so at least one is a sample of the source's own code, whose request bit is
+low: the source is in SYNC or IDLE, reset or still frozen at power-up (a
+frozen code changes only to SYNC, at the source's first reset), and from
+either it shows WORD only after a send. The echo
+match needs ``STAGES`` edges in a row for the same reason, and the reset's
+round trip is set by the source's first reset whatever its catches held.
+A destination not yet reset takes nothing while its clock is stopped, and
+its first reset is caught and cancels a word sent to it meanwhile. Each
+reset must be applied once at power-up (at least one edge of its clock;
+no longer minimum); their order does not matter.
 
 Timing
 ------
@@ -363,16 +403,25 @@ send to ``m_valid`` (armed, nothing held)              2 destination edges
 take to ``s_delivered``                                2 source edges
 ``s_delivered`` to ``ack`` low                         3 destination edges
 ``ack`` low to ``s_ready``                             4 source edges
-src_rst released to ``s_ready`` (idle destination)     one round trip of the
-                                                       echo: 3 destination
-                                                       and 5 source edges
+src_rst released to ``s_ready`` (idle destination)     the later of the echo's
+                                                       round trip (3
+                                                       destination and 5
+                                                       source edges) and the
+                                                       reset's (2 destination
+                                                       then 3 source edges)
+dst_rst released to ``s_ready`` (no word in flight)    ``STAGES`` destination
+                                                       edges to arm, then the
+                                                       catch and its sync (4
+                                                       source edges)
 destination reset to ``s_dropped`` (word not taken)    the catch (2 source
                                                        edges), then one round
                                                        trip of the echo
 =====================================================  =======================
 
-The source waits for ever while the destination's clock is stopped, and a
-held word waits for ``m_ready``; nothing is lost meanwhile.
+The first four steps are measured by ``unit-fmon_bundle_sync``; the reset
+steps are counted from the RTL and not measured by a test. The source
+waits for ever while the destination's clock is stopped, and a held word
+waits for ``m_ready``; nothing is lost meanwhile.
 
 Asynchronous FIFO (vox_async_fifo)
 ==================================

@@ -598,8 +598,10 @@ window index (2, Gray)  clk_ref->clk_sys  vox_sync_bit per bit, one bit changes 
 count word (23)         clk_sys->clk_ref  vox_bundle_sync: 2-bit request code and its echo
                                           through vox_sync_bit per bit, acknowledge and
                                           rst_ref caught by vox_reset_sync then
-                                          vox_sync_bit; data held from the send until
-                                          delivered or dropped
+                                          vox_sync_bit, rst_sys's round trip through
+                                          vox_reset_sync on clk_ref and on clk_sys;
+                                          data held from the send until delivered or
+                                          dropped
 command word (74)       clk_sys->clk_ref  vox_bundle_sync, as above
 fault                   clk_ref->clk_sys  vox_sync_bit level (fault_sys, STATUS)
 in-range flag           clk_ref->clk_sys  vox_sync_bit level (STATUS)
@@ -631,7 +633,7 @@ rst_ref                clk_sys runs on            verdict: INIT, ``fault`` 1, in
                                                   Both bundle destinations: a word not yet
                                                   taken is dropped (cancelled by the source),
                                                   and nothing is offered until the request is
-                                                  seen low.
+                                                  seen low at 2 clk_ref edges in a row.
                                                   The record FIFO is not touched (its records
                                                   wait). RESTART record on release.
 rst_sys                clk_ref runs on            counter (cycle count 1, snapshot empty,
@@ -643,7 +645,9 @@ rst_sys                clk_ref runs on            counter (cycle count 1, snapsh
                                                   bundle sources: a word in flight is
                                                   delivered if the verdict unit had it offered,
                                                   else dropped; the source sends again once the
-                                                  destination has echoed its reset state.
+                                                  destination has echoed its reset state and
+                                                  the reset's round trip through clk_ref has
+                                                  returned.
                                                   ``fault`` is untouched.
 =====================  =========================  ============================================
 
@@ -683,8 +687,10 @@ Consequences, each intended:
   run or be in reset until clk_sys starts; ``fault`` works either way, and
   records refused meanwhile set lost.
 * After either reset each bundle needs about one round trip of its echo
-  (a few edges of each clock) before its next word; a count word waits in
-  the snapshot slot meanwhile.
+  (a few edges of each clock: after rst_sys 3 clk_ref and 5 clk_sys edges,
+  or 2 clk_ref then 3 clk_sys edges for the reset's own round trip if
+  later; after rst_ref 2 clk_ref edges to arm, then 4 clk_sys edges) before
+  its next word; a count word waits in the snapshot slot meanwhile.
 
 Synchronizer flops are not reset; every control flop is, by its own
 domain's reset. No order of the two resets is required, at power-up or
@@ -820,11 +826,15 @@ common ``vox_async_fifo_chk.sv``), compiled into every simulation with
 * valid/ready rules on s_cfg, m_evt and every internal stream (count word,
   command word, config records, FIFO read side);
 * bundle (doc/vox_common.rst): the source's code stepping one bit at a
-  time and SYNC after src_rst, ``s_ready`` only in IDLE with the
+  time and SYNC after src_rst, the reset's round trip high after src_rst
+  and SYNC kept until it returns, ``s_ready`` only in IDLE with the
   acknowledge low, the held word changed only by a send, no send at an edge
   that samples the source reset, ``m_valid`` only once armed and with the
-  acknowledge low, low in destination reset, held until ``m_ready`` and only
-  while the source is not IDLE, the acknowledge rising only on a take,
+  acknowledge low, armed only after the request was seen low at STAGES
+  edges in a row and shown to the source as reset until then, the echo at
+  WORD while a word is held, low in destination reset, held until
+  ``m_ready`` and only while the source is not IDLE, the acknowledge
+  rising only on a take,
   every take a word sent and not yet taken or dropped (none twice, none not
   sent, the word as sent), one outcome per send, ``s_delivered`` only for a
   taken word and ``s_dropped`` only for one never taken and never taken

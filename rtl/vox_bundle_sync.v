@@ -1,9 +1,8 @@
 // Bundle handshake: moves a WIDTH-bit word from a source clock to a
 // destination clock as one unit. The source's 2-bit state is the request
-// code the destination sees; the destination echoes the code back and
-// acknowledges a take, so the source learns whether each word was delivered
-// or dropped, for any order, overlap and length of the two resets. See
-// doc/vox_common.rst.
+// code, echoed back by the destination, which also acknowledges a take, so
+// the source learns each word's fate for any order, overlap and length of
+// the two resets, power-up included. See doc/vox_common.rst.
 
 module vox_bundle_sync #(
     parameter integer WIDTH  = 32,
@@ -46,6 +45,7 @@ module vox_bundle_sync #(
   reg  [1:0] echo_reg;
   reg        dst_ack_reg;
   reg        dst_rst_reg;
+  reg        src_rst_reg;
 
   wire [1:0] code_seen;
   wire [1:0] echo_seen;
@@ -53,6 +53,8 @@ module vox_bundle_sync #(
   wire       ack_seen;
   wire       dst_rst_caught;
   wire       dst_rst_seen;
+  wire       src_rst_relayed;
+  wire       src_rst_returned;
 
   genvar bit_index;
   generate
@@ -112,26 +114,55 @@ module vox_bundle_sync #(
       .q  (dst_rst_seen)
   );
 
-  // ------------------------------------------------------------ source
-  reg  [      1:0] code_next;
-  reg  [WIDTH-1:0] data_reg;
-  reg              echo_match_reg;
+  // The source reset's round trip: the registered src_rst sets a catch on
+  // dst_clk, whose output sets a catch on src_clk, both at once. So the
+  // returned level is high from the edge after the reset (never a stale
+  // low) and falls only STAGES destination edges after the reset ends, when
+  // the code synchronizer holds codes of the reset source only, and then
+  // STAGES source edges. It is set by the source's own reset and released by
+  // a reset synchronizer, so it is read directly on src_clk.
+  always @(posedge src_clk) begin
+    src_rst_reg <= src_rst;
+  end
 
-  wire             src_idle = (code_reg == CODE_IDLE);
-  wire             src_word = (code_reg == CODE_WORD);
-  wire             src_cancel = (code_reg == CODE_CANCEL);
+  vox_reset_sync #(
+      .STAGES(STAGES)
+  ) u_src_rst_relay (
+      .clk    (dst_clk),
+      .rst_in (src_rst_reg),
+      .rst_out(src_rst_relayed)
+  );
+
+  vox_reset_sync #(
+      .STAGES(STAGES)
+  ) u_src_rst_return (
+      .clk    (src_clk),
+      .rst_in (src_rst_relayed),
+      .rst_out(src_rst_returned)
+  );
+
+  // ------------------------------------------------------------ source
+  reg  [       1:0] code_next;
+  reg  [ WIDTH-1:0] data_reg;
+  reg  [STAGES-2:0] match_run_reg;
+
+  wire              src_idle = (code_reg == CODE_IDLE);
+  wire              src_word = (code_reg == CODE_WORD);
+  wire              src_cancel = (code_reg == CODE_CANCEL);
 
   assign s_ready = src_idle & ~ack_seen & ~dst_rst_seen;
 
   // Gated by the reset itself: the state holds its power-up value until the
   // first edge that samples src_rst, and a word must not start there.
-  wire send = s_valid & s_ready & ~src_rst;
+  wire              send = s_valid & s_ready & ~src_rst;
 
-  // The echo shows the code the destination sees. A match counts at two
-  // edges in a row, so a mix sampled while two echo bits change together
-  // (the destination's reset) is never taken for one.
-  wire echo_match = (echo_seen == code_reg);
-  wire echo_confirmed = echo_match & echo_match_reg;
+  // The echo shows the code the destination sees. A match counts at STAGES
+  // edges in a row in one state, so neither a mix sampled while two echo
+  // bits change together (the destination's reset) nor the echo
+  // synchronizer's power-up content is taken for one.
+  wire              echo_match = (echo_seen == code_reg);
+  wire [STAGES-1:0] match_run_shift = {match_run_reg, echo_match};
+  wire              echo_confirmed = &match_run_shift;
 
   // The acknowledge rises at least one destination edge before the echo of
   // the cancel does, and is seen no later: it is checked first.
@@ -141,10 +172,11 @@ module vox_bundle_sync #(
   always @* begin
     code_next = code_reg;
     case (code_reg)
-      // After a reset and after a cancel: the destination has seen a code
-      // newer than any word once it echoes SYNC.
+      // After a cancel the destination has seen a code newer than any word
+      // once it echoes SYNC. After a reset that echo may predate the reset:
+      // it counts only once the reset's round trip has returned.
       CODE_SYNC: begin
-        if (echo_confirmed && !ack_seen) begin
+        if (echo_confirmed && !ack_seen && !src_rst_returned) begin
           code_next = CODE_IDLE;
         end
       end
@@ -170,11 +202,15 @@ module vox_bundle_sync #(
 
   always @(posedge src_clk) begin
     if (src_rst) begin
-      code_reg       <= CODE_SYNC;
-      echo_match_reg <= 1'b0;
+      code_reg      <= CODE_SYNC;
+      match_run_reg <= {(STAGES - 1) {1'b0}};
     end else begin
-      code_reg       <= code_next;
-      echo_match_reg <= echo_match & (code_next == code_reg);
+      code_reg <= code_next;
+      if (code_next == code_reg) begin
+        match_run_reg <= match_run_shift[STAGES-2:0];
+      end else begin
+        match_run_reg <= {(STAGES - 1) {1'b0}};
+      end
     end
   end
 
@@ -188,23 +224,32 @@ module vox_bundle_sync #(
   end
 
   // ------------------------------------------------------------ destination
-  reg  held_reg;
-  reg  armed_reg;
+  reg               held_reg;
+  reg               armed_reg;
+  reg  [STAGES-2:0] low_run_reg;
 
-  wire code_word = (code_seen == CODE_WORD);
-  wire request_low = ~code_seen[1];
+  wire              code_word = (code_seen == CODE_WORD);
+  wire              request_low = ~code_seen[1];
+  wire [STAGES-1:0] low_run_shift = {low_run_reg, request_low};
+
+  // After dst_rst a word is offered only once the request has been seen low
+  // at STAGES edges in a row: one of them is then a sample of the source's
+  // code, not the code synchronizer's power-up content, so a word taken
+  // before the reset is never taken again and a source's power-up code is
+  // never taken for a word.
+  wire              armed_next = armed_reg | (&low_run_shift);
 
   // A word once offered stays offered until taken, whatever the source does.
-  // After dst_rst a word is offered only once the request has been seen low,
-  // so a word taken before the reset is never taken again.
   assign m_valid = ~dst_rst & armed_reg & ~dst_ack_reg & (held_reg | code_word);
   assign m_data  = data_reg;
 
   wire take = m_valid & m_ready;
   wire held_next = m_valid & ~m_ready;
 
+  // The source sees the destination as reset until it is armed: it sends
+  // nothing meanwhile, and cancels a word sent just before.
   always @(posedge dst_clk) begin
-    dst_rst_reg <= dst_rst;
+    dst_rst_reg <= dst_rst | ~armed_next;
   end
 
   always @(posedge dst_clk) begin
@@ -212,21 +257,22 @@ module vox_bundle_sync #(
       dst_ack_reg <= 1'b0;
       held_reg    <= 1'b0;
       armed_reg   <= 1'b0;
+      low_run_reg <= {(STAGES - 1) {1'b0}};
       echo_reg    <= CODE_IDLE;
     end else begin
-      held_reg <= held_next;
-      if (request_low) begin
-        armed_reg <= 1'b1;
-      end
+      held_reg    <= held_next;
+      armed_reg   <= armed_next;
+      low_run_reg <= low_run_shift[STAGES-2:0];
       if (take) begin
         dst_ack_reg <= 1'b1;
       end else if (request_low) begin
         dst_ack_reg <= 1'b0;
       end
-      // The echo waits while a word is held, so the source cannot finish a
-      // cancel or its reset, and change the data register, before the held
-      // word is taken.
-      if (!held_next) begin
+      // The echo takes WORD at the edge that first offers a word and keeps
+      // it while the word is held, so the source cannot finish a cancel or
+      // its reset, and change the data register, before the held word is
+      // taken.
+      if (!held_reg) begin
         echo_reg <= code_seen;
       end
     end

@@ -1,32 +1,38 @@
-// Bound checker for vox_bundle_sync: the request code steps one bit at a
-// time, the held word changes only at a send, m_valid held until taken and
-// offered only while the source holds the word, every take a word sent and
-// not yet taken or dropped, one outcome per send and the right one, and the
-// valid/ready rules on both sides.
+// Bound checker for vox_bundle_sync: the code steps one bit at a time, SYNC
+// kept until the source reset's round trip returns, the held word changed
+// only by a send, m_valid held until taken, armed only after a run of
+// request low, the echo WORD while held, every take a live sent word, one
+// right outcome per send, and the valid/ready rules on both sides.
 
 module vox_bundle_sync_chk #(
-    parameter int WIDTH = 32
+    parameter int WIDTH  = 32,
+    parameter int STAGES = 2
 ) (
-    input logic             src_clk,
-    input logic             src_rst,
-    input logic             s_valid,
-    input logic             s_ready,
-    input logic [WIDTH-1:0] s_data,
-    input logic             s_delivered,
-    input logic             s_dropped,
-    input logic             dst_clk,
-    input logic             dst_rst,
-    input logic             m_valid,
-    input logic             m_ready,
-    input logic [WIDTH-1:0] m_data,
-    input logic [      1:0] code_reg,
-    input logic [WIDTH-1:0] data_reg,
-    input logic             send,
-    input logic             ack_seen,
-    input logic             dst_ack_reg,
-    input logic             held_reg,
-    input logic             armed_reg,
-    input logic             take
+    input logic              src_clk,
+    input logic              src_rst,
+    input logic              s_valid,
+    input logic              s_ready,
+    input logic [ WIDTH-1:0] s_data,
+    input logic              s_delivered,
+    input logic              s_dropped,
+    input logic              dst_clk,
+    input logic              dst_rst,
+    input logic              m_valid,
+    input logic              m_ready,
+    input logic [ WIDTH-1:0] m_data,
+    input logic [       1:0] code_reg,
+    input logic [ WIDTH-1:0] data_reg,
+    input logic              send,
+    input logic              ack_seen,
+    input logic              dst_ack_reg,
+    input logic              held_reg,
+    input logic              armed_reg,
+    input logic              take,
+    input logic              src_rst_returned,
+    input logic              dst_rst_reg,
+    input logic [       1:0] echo_reg,
+    input logic              request_low,
+    input logic [STAGES-2:0] low_run_reg
 );
 
   localparam logic [1:0] CODE_IDLE = 2'b00;
@@ -41,6 +47,7 @@ module vox_bundle_sync_chk #(
   logic src_reset_seen = 1'b0;
   logic dst_reset_seen = 1'b0;
   logic src_rst_prev = 1'b0;
+  logic src_released = 1'b0;
   logic outcome_pending = 1'b0;
   int unsigned send_seq = 0;
   int unsigned taken_seq = 0;
@@ -52,6 +59,7 @@ module vox_bundle_sync_chk #(
   always @(posedge src_clk) begin
     src_rst_prev <= src_rst;
     if (src_rst) src_reset_seen <= 1'b1;
+    if (src_reset_seen && !src_rst) src_released <= 1'b1;
     if (src_rst) outcome_pending <= 1'b0;
     else if (send) outcome_pending <= 1'b1;
     else if (s_delivered || s_dropped) outcome_pending <= 1'b0;
@@ -79,6 +87,21 @@ module vox_bundle_sync_chk #(
       code_reg ^ $past(code_reg)
   ) <= 1)
   else $error("bundle_sync: source code %b -> %b", $past(code_reg), code_reg);
+
+  // The round trip of the source reset is high from the edge after any
+  // edge that samples src_rst, never a stale low, and SYNC waits for it.
+  // Checked from the first reset after the source once left reset: the
+  // simulation model of a catch sets on a rising input, and a registered
+  // reset that powers up high has none until it has fallen once (the
+  // hardware's set, like the formal model's, follows the level).
+  a_reset_return_high :
+  assert property (@(posedge src_clk) disable iff (!src_released) src_rst |=> src_rst_returned)
+  else $error("bundle_sync: source reset round trip low after src_rst");
+
+  a_sync_waits_reset_return :
+  assert property (@(posedge src_clk) disable iff (src_rst || !src_reset_seen)
+      code_reg == CODE_SYNC && src_rst_returned |=> code_reg == CODE_SYNC)
+  else $error("bundle_sync: SYNC left before the source reset's round trip returned");
 
   a_ready_only_idle :
   assert property (@(posedge src_clk) disable iff (!src_reset_seen)
@@ -137,6 +160,26 @@ module vox_bundle_sync_chk #(
       m_valid |-> armed_reg && !dst_ack_reg)
   else $error("bundle_sync: m_valid before the request was seen low, or with the acknowledge");
 
+  // Armed only after the request was seen low at STAGES edges in a row, and
+  // seen as reset by the source until then.
+  a_armed_after_low_run :
+  assert property (@(posedge dst_clk) disable iff (dst_rst || !dst_reset_seen)
+      !armed_reg ##1 armed_reg |-> $past(
+      request_low && (&low_run_reg)
+  ))
+  else $error("bundle_sync: armed without the request seen low at %0d edges in a row", STAGES);
+
+  a_unarmed_seen_as_reset :
+  assert property (@(posedge dst_clk) disable iff (!dst_reset_seen) !armed_reg |-> dst_rst_reg)
+  else $error("bundle_sync: destination unarmed but not shown as reset to the source");
+
+  // A held word keeps the echo at WORD, so neither a cancel nor a source
+  // reset can finish before it is taken.
+  a_echo_word_while_held :
+  assert property (@(posedge dst_clk) disable iff (!dst_reset_seen)
+      held_reg |-> echo_reg == CODE_WORD)
+  else $error("bundle_sync: word held with the echo at %b", echo_reg);
+
   a_m_valid_held :
   assert property (@(posedge dst_clk) disable iff (dst_rst || !dst_reset_seen)
       m_valid && !m_ready |=> m_valid && $stable(
@@ -176,4 +219,7 @@ module vox_bundle_sync_chk #(
 
 endmodule
 
-bind vox_bundle_sync vox_bundle_sync_chk #(.WIDTH(WIDTH)) u_bundle_sync_chk (.*);
+bind vox_bundle_sync vox_bundle_sync_chk #(
+    .WIDTH (WIDTH),
+    .STAGES(STAGES)
+) u_bundle_sync_chk (.*);
