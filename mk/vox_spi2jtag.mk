@@ -1,9 +1,8 @@
-# Companion block vox_spi2jtag: lint and elab join once its file list exists.
-# It has no tests yet, so it is not in BLOCK_TESTS: its unit tests
-# (tests/vox_spi2jtag/unit/<unit>/unit.mk, which append <unit> to UNITS and to
-# VOX_SPI2JTAG_UNITS) and top-level tests (tests/vox_spi2jtag/*.mk, which
-# append their targets to VOX_SPI2JTAG_TOP_TESTS) make test-vox_spi2jtag,
-# which joins BLOCK_TESTS with them.
+# Companion block vox_spi2jtag: lint and elab join once its file list exists;
+# its unit tests (tests/vox_spi2jtag/unit/<unit>/unit.mk, which append <unit>
+# to UNITS and to VOX_SPI2JTAG_UNITS) and top-level tests
+# (tests/vox_spi2jtag/*.mk, which append their targets to
+# VOX_SPI2JTAG_TOP_TESTS) make test-vox_spi2jtag.
 VOX_SPI2JTAG_UNITS :=
 VOX_SPI2JTAG_TOP_TESTS :=
 include $(sort $(wildcard tests/vox_spi2jtag/unit/*/unit.mk))
@@ -16,4 +15,5 @@ test-vox_spi2jtag: $(addprefix unit-,$(VOX_SPI2JTAG_UNITS)) $(VOX_SPI2JTAG_TOP_T
 
 ifneq ($(wildcard rtl/vox_spi2jtag.f),)
 BLOCKS += vox_spi2jtag
+BLOCK_TESTS += test-vox_spi2jtag
 endif
