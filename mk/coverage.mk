@@ -5,7 +5,7 @@
 # keep their flags). tests/coverage_report.py merges the runs, applies
 # tests/coverage_exclusions_<block>.txt and fails below target.
 # make coverage runs the blocks listed in COVERAGE_BLOCKS (released blocks).
-COVERAGE_BLOCKS := vox_scan
+COVERAGE_BLOCKS := vox_scan vox_fmon vox_xchk
 COV_ALL_BLOCKS := vox_scan vox_fmon vox_xchk
 COV_BUILD := $(BUILD)/coverage
 COV_FLAGS := --coverage-line --coverage-user

@@ -14,7 +14,7 @@ FORMAL_TIMEOUT := 300
 # (formal/fmon_<unit>.sby, formal/xchk_<unit>.sby). make formal proves the
 # blocks of FORMAL_BLOCKS (released blocks); formal-<block> one block, which
 # fails if it lists no unit.
-FORMAL_BLOCKS := vox_scan
+FORMAL_BLOCKS := vox_scan vox_fmon vox_xchk
 FORMAL_UNITS_vox_scan := tap_ctrl ir pad_mux stall_guard cfg_ctrl evt_fifo evt_arb
 FORMAL_UNITS_vox_fmon := fmon_bundle_sync fmon_verdict
 FORMAL_UNITS_vox_xchk := xchk_compare xchk_bucket xchk_selftest xchk_core xchk_cfg_ctrl
