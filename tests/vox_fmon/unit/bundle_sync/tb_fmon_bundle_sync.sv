@@ -1,8 +1,8 @@
 // Unit test of the common vox_bundle_sync against doc/vox_common.rst, Bundle
 // handshake, at the two widths vox_fmon uses (23 and 74 bits): independent
 // clocks, random valid and ready, resets of either side in operation, in
-// both orders, overlapping, nested and alone; a scoreboard of each send's
-// fate (what the source learns) and the timing table's figures.
+// both orders, overlapping, nested and alone; directed cases that produce
+// each fate; a scoreboard of each send's fate and the timing table's figures.
 
 module tb_fmon_bundle_sync;
 
@@ -201,6 +201,27 @@ module tb_fmon_bundle_sync;
             m_valid,
             m_ready
         );
+
+    // The current word's fate as the directed cases name it.
+    function automatic string fate();
+      if (!have_word) return "no word";
+      if (!cur_src_reset && cur_resolved && cur_pulses == 1 && cur_taken && !cur_dropped)
+        return "s_delivered";
+      if (!cur_src_reset && cur_resolved && cur_pulses == 1 && !cur_taken && cur_dropped)
+        return "s_dropped";
+      if (cur_src_reset && cur_pulses == 0 && cur_taken) return "taken, source reset";
+      if (cur_src_reset && cur_pulses == 0 && !cur_taken && !cur_offered)
+        return "lost, source reset";
+      return $sformatf(
+          "resolved %0b taken %0b dropped %0b offered %0b source reset %0b pulses %0d",
+          cur_resolved,
+          cur_taken,
+          cur_dropped,
+          cur_offered,
+          cur_src_reset,
+          cur_pulses
+      );
+    endfunction
 
     // The previous word's fate once it can no longer change: at a new send
     // and at the end.
@@ -420,6 +441,250 @@ module tb_fmon_bundle_sync;
   endtask
   /* verilator lint_on ZERODLY */
 
+  // Directed cases: one word on both lanes per case, each fate of the
+  // specification's table "What the source learns" produced at a chosen
+  // edge. The stimulus stays the lanes' own: valid and ready percentages of
+  // 0 and 100 make it deterministic.
+  longint dir_sent_t = 0;
+  longint dir_seq[2];
+
+  task automatic set_clocks(input longint src_h, input longint dst_h);
+    src_half = src_h;
+    dst_half = dst_h;
+  endtask
+
+  function automatic bit lanes_idle();
+    return !g_lane[0].s_valid && g_lane[0].s_ready && !g_lane[0].m_valid
+        && (!g_lane[0].have_word || g_lane[0].cur_resolved)
+        && !g_lane[1].s_valid && g_lane[1].s_ready && !g_lane[1].m_valid
+        && (!g_lane[1].have_word || g_lane[1].cur_resolved);
+  endfunction
+
+  // No word to send, every word taken; then both lanes idle, with no
+  // destination reset near enough to count as one in flight at the next send.
+  task automatic settle(input string name);
+    int waited = 0;
+    src_valid_pct = 0;
+    dst_ready_pct = 100;
+    repeat (12) @(posedge dst_clk);
+    repeat (12) @(posedge src_clk);
+    while (!lanes_idle() && waited < 4000) begin
+      @(posedge src_clk);
+      #2;
+      waited++;
+    end
+    if (!lanes_idle()) fail($sformatf("directed %s: the lanes are not idle", name));
+  endtask
+
+  // The delays below are never 0 (at least 2 ps).
+  /* verilator lint_off ZERODLY */
+  // dst_rst raised 2 ps after the current destination edge and held for n
+  // destination edges.
+  task automatic dst_reset_now(input int n);
+    #2;
+    dst_rst = 1'b1;
+    repeat (n) @(posedge dst_clk);
+    #2;
+    dst_rst = 1'b0;
+  endtask
+
+  // One word on each lane, sent at the second source edge after a
+  // destination edge (both lanes are idle, so s_ready is high there).
+  // s_valid rises 1 ps after the first of these source edges and falls 1 ps
+  // after the send. With dst_reset_after >= 0, a one-edge destination reset
+  // starts that many destination edges after the first source edge, to lie
+  // between it and the send (a source 8x slower).
+  task automatic send_one(input string name, input int dst_reset_after = -1);
+    longint t_dst_reset = 0;
+    dir_seq[0] = g_lane[0].cur_seq;
+    dir_seq[1] = g_lane[1].cur_seq;
+    @(posedge dst_clk);
+    @(posedge src_clk);
+    src_valid_pct = 100;
+    #2;
+    src_valid_pct = 0;
+    if (dst_reset_after >= 0) begin
+      repeat (dst_reset_after) @(posedge dst_clk);
+      t_dst_reset = $time;
+      dst_reset_now(1);
+    end
+    @(posedge src_clk);
+    dir_sent_t = $time;
+    #2;
+    if (dst_reset_after >= 0 && dir_sent_t - t_dst_reset >= 2 * src_half)
+      fail($sformatf(
+           "directed %s: the destination reset is not in the source cycle before the send", name));
+    if (g_lane[0].cur_seq != dir_seq[0] + 1 || g_lane[0].cur_sent_t != dir_sent_t
+        || g_lane[1].cur_seq != dir_seq[1] + 1 || g_lane[1].cur_sent_t != dir_sent_t)
+      fail($sformatf("directed %s: no send at t=%0t", name, dir_sent_t));
+  endtask
+
+  // Waits, one destination edge at a time, until both lanes have offered
+  // (or taken) the directed word; returns 2 ps after that edge.
+  task automatic wait_dst_until(input string name, input bit for_take);
+    int waited = 0;
+    do begin
+      @(posedge dst_clk);
+      #2;
+      waited++;
+    end while (!(for_take ? g_lane[0].cur_taken && g_lane[1].cur_taken :
+                 g_lane[0].cur_offered && g_lane[1].cur_offered) && waited < 12);
+    if (!(for_take ? g_lane[0].cur_taken && g_lane[1].cur_taken :
+                     g_lane[0].cur_offered && g_lane[1].cur_offered))
+      fail($sformatf(
+           "directed %s: word not %s within 12 destination edges",
+           name,
+           for_take ? "taken" : "offered"
+           ));
+  endtask
+
+  // src_rst raised 2 ps after the current source edge, so that the next
+  // edge samples it, and held for n source edges; checks how many
+  // destination edges passed between the send and the first edge that
+  // sampled src_rst (the destination's chance to sample the word), unless
+  // exp_dst_edges is negative.
+  task automatic src_reset_now(input string name, input int n, input int exp_dst_edges);
+    #2;
+    src_rst = 1'b1;
+    @(posedge src_clk);
+    #2;
+    if (exp_dst_edges >= 0 && (g_lane[0].dst_edges_since_send != exp_dst_edges
+        || g_lane[1].dst_edges_since_send != exp_dst_edges))
+      fail($sformatf(
+           "directed %s: %0d/%0d destination edges from the send to src_rst, meant %0d",
+           name,
+           g_lane[0].dst_edges_since_send,
+           g_lane[1].dst_edges_since_send,
+           exp_dst_edges
+           ));
+    repeat (n - 1) @(posedge src_clk);
+    #2;
+    src_rst = 1'b0;
+  endtask
+
+  /* verilator lint_on ZERODLY */
+
+  task automatic expect_fate(input string name, input string exp_fate);
+    string fate0 = g_lane[0].fate();
+    string fate1 = g_lane[1].fate();
+    if (g_lane[0].cur_seq != dir_seq[0] + 1 || g_lane[1].cur_seq != dir_seq[1] + 1)
+      fail($sformatf("directed %s: more than one word sent", name));
+    if (fate0 != exp_fate || fate1 != exp_fate)
+      fail($sformatf(
+           "directed %s: word sent at t=%0t: lane 0 %s, lane 1 %s; specified %s",
+           name,
+           dir_sent_t,
+           fate0,
+           fate1,
+           exp_fate
+           ));
+    else $display("INFO directed %s: %s", name, exp_fate);
+  endtask
+
+  task automatic directed_cases();
+    string name;
+    // No reset: delivered once, s_delivered; a slow destination (8x) and a
+    // slow source (8x).
+    name = "no reset, destination 8x slower";
+    set_clocks(1250, 10000);
+    settle(name);
+    send_one(name);
+    settle(name);
+    expect_fate(name, "s_delivered");
+    name = "no reset, source 8x slower";
+    set_clocks(10000, 1250);
+    settle(name);
+    send_one(name);
+    settle(name);
+    expect_fate(name, "s_delivered");
+
+    // Destination reset in flight, word never taken: dropped, s_dropped.
+    // Raised right after the send, before the slow destination samples it.
+    name = "destination reset before the word is seen";
+    set_clocks(1250, 10000);
+    settle(name);
+    send_one(name);
+    dst_reset_now(2);
+    settle(name);
+    expect_fate(name, "s_dropped");
+    // The word offered and held (m_ready low), then the destination reset.
+    name = "destination reset while the word is offered";
+    settle(name);
+    dst_ready_pct = 0;
+    repeat (2) @(posedge dst_clk);
+    send_one(name);
+    wait_dst_until(name, 1'b0);
+    repeat (2) @(posedge dst_clk);
+    dst_reset_now(2);
+    settle(name);
+    expect_fate(name, "s_dropped");
+    // Taken, then the destination reset at the next destination edge, well
+    // before the slow source sees the acknowledge: delivered, s_delivered.
+    name = "destination reset the edge after the take";
+    set_clocks(10000, 1250);
+    settle(name);
+    send_one(name);
+    wait_dst_until(name, 1'b1);
+    dst_reset_now(2);
+    settle(name);
+    expect_fate(name, "s_delivered");
+
+    // A destination reset just before the send, seen by the source only
+    // after it: the destination re-arms on the code from before the send,
+    // offers the word and takes it before it sees the cancel; the source
+    // turns to cancel first and then sees the acknowledge: s_delivered.
+    name = "destination reset just before the send, taken after it";
+    set_clocks(10000, 1250);
+    settle(name);
+    send_one(name, 3);
+    settle(name);
+    expect_fate(name, "s_delivered");
+
+    // Source reset one and two source edges after the send, the destination
+    // 8x slower, so no destination edge falls between the send and the
+    // reset: the destination never samples the word; dropped, neither pulse.
+    name = "source reset 1 source edge after the send";
+    set_clocks(1250, 10000);
+    settle(name);
+    send_one(name);
+    src_reset_now(name, 3, 0);
+    settle(name);
+    expect_fate(name, "lost, source reset");
+    name = "source reset 2 source edges after the send";
+    settle(name);
+    send_one(name);
+    @(posedge src_clk);
+    src_reset_now(name, 3, 0);
+    settle(name);
+    expect_fate(name, "lost, source reset");
+    // Source reset just after the destination's code synchronizer sampled
+    // the word, before it is offered: offered after the reset and
+    // delivered once, neither pulse.
+    name = "source reset after the destination sampled the word";
+    settle(name);
+    send_one(name);
+    @(posedge dst_clk);
+    @(posedge src_clk);
+    src_reset_now(name, 3, 1);
+    settle(name);
+    expect_fate(name, "taken, source reset");
+    // Source reset while the word is offered and held (m_ready low): taken
+    // once m_ready rises, neither pulse.
+    name = "source reset while the word is offered";
+    settle(name);
+    dst_ready_pct = 0;
+    repeat (2) @(posedge dst_clk);
+    send_one(name);
+    wait_dst_until(name, 1'b0);
+    @(posedge src_clk);
+    src_reset_now(name, 3, -1);
+    repeat (6) @(posedge dst_clk);
+    if (g_lane[0].cur_taken || g_lane[1].cur_taken)
+      fail($sformatf("directed %s: taken with m_ready low", name));
+    settle(name);
+    expect_fate(name, "taken, source reset");
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -477,6 +742,10 @@ module tb_fmon_bundle_sync;
       if (i % 3 == 2) reset_pattern(int'($urandom_range(1, NUM_PATTERNS - 1)));
       else reset_dst(int'($urandom_range(1, 3)));
     end
+    $display(
+        "INFO random part: words=%0d delivered=%0d dropped=%0d source-reset taken/dropped=%0d/%0d",
+        words_total, n_delivered, n_dropped, n_src_reset_taken, n_src_reset_lost);
+    directed_cases();
     // Quiet end: every word resolved.
     src_valid_pct = 0;
     dst_ready_pct = 100;
