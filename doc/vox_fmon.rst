@@ -864,3 +864,63 @@ common ``vox_async_fifo_chk.sv``), compiled into every simulation with
 * top: rst_ref and rst_sys held at least 4 cycles, ``fault_sys`` equal to
   a settled ``fault``, ``fault`` high during rst_ref, record types on m_evt,
   reset values.
+
+Test plan and coverage
+======================
+
+``make coverage-vox_fmon`` builds every unit test and every top-level
+scenario (first seed) a second time with Verilator's coverage counters and
+the cover module ``rtl/checkers/vox_fmon_cover.sv``, merges the runs and
+reads the counts of each RTL file of ``rtl/vox_fmon.f``, counted as vox_scan's
+specification describes. Targets: 90 % of lines and of branches per file and
+overall, every cover point below hit; exclusions, each with its reason, in
+``tests/coverage_exclusions_vox_fmon.txt``.
+
+============  =====================================================================
+unit          cover points
+============  =====================================================================
+top           LOW, HIGH (also with lost 1), LOSS (also with lost 1), CLEAR (also
+              with lost 1), COMMIT, CFG_ERROR, READBACK, SELFTEST and RESTART
+              records; a CLEAR refused; ``fault`` rising in operation and cleared
+verdict       RUN to WAIT, WAIT to JUDGE, a count not judged, a time-out, a judged
+              window in and out of range, a commanded and a periodic self-test and
+              both at once, a self-test passing and failing, settings applied and
+              ignored, CLEAR accepted and refused, a record refused by the FIFO
+counter       a complete and an incomplete count word, a word dropped at the slot,
+              the count saturated
+cfg_ctrl      a resync sent, a COMMIT, SELFTEST_PERIOD written
+bundle        a word delivered, a word dropped, a word delivered after a cancel
+============  =====================================================================
+
+There is no RESTART-with-lost point: rst_ref clears the lost flag, so it
+cannot happen.
+
+Formal proofs
+=============
+
+``make formal-vox_fmon`` runs SymbiYosys on ``formal/fmon_<unit>.sby`` with
+``formal/fmon_<unit>_props.sv``; every task must end in a complete proof, an
+undecided one fails. The same properties run as concurrent SVA in
+``rtl/checkers/vox_fmon_props_chk.sv`` in every simulation.
+
+======================  ==========================================================
+task                    property (abc pdr)
+======================  ==========================================================
+fmon_verdict prove      from rst_ref: ``fault`` falls only at an accepted CLEAR with
+                        in-range after a judged in-range window; JUDGE only with a
+                        complete count of the current index, chained, not partial;
+                        LOSS within W + RESP_TIMEOUT + 4 reference cycles of the
+                        last count (WINDOW 16, RESP_TIMEOUT 8)
+fmon_verdict upset      from any state: an illegal state code sets ``fault`` and
+                        clears in-range
+fmon_bundle_sync prove  both clocks and both resets free, resets from one edge: an
+                        offered word was sent and is live, taken once and never after
+                        a drop, held unchanged while offered; ``s_delivered`` only
+                        when taken, ``s_dropped`` only when not
+fmon_bundle_sync        the same with resets of at least four edges
+prove_rst4
+covers                  a fault cleared, a self-test, a LOSS; a word delivered, a
+                        word dropped, a word taken after a source reset
+======================  ==========================================================
+
+Not modelled: a synchronizer resolving late, and liveness.

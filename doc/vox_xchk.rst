@@ -673,3 +673,66 @@ simulation with ``--assert`` and never synthesized:
   ``fault`` or ``force_safe``; FAULT_LIMIT >= MISMATCH_WEIGHT >= 1 in the active set;
 * valid/ready rules on s_cfg, m_evt and the internal record streams; fixed
   priority; record types from their own sources only.
+
+Test plan and coverage
+======================
+
+``make coverage-vox_xchk`` builds every unit test and every top-level
+scenario and set (first seed) a second time with Verilator's coverage
+counters and the cover module ``rtl/checkers/vox_xchk_cover.sv``, merges the
+runs and reads the counts of each RTL file of ``rtl/vox_xchk.f``, counted as
+vox_scan's specification describes (a branch is one arm of an ``if``, an
+``else if`` chain, a ``case`` or a ``?:``). Targets: 90 % of lines and of
+branches per file and overall, every cover point below hit; exclusions, each
+with its reason, in ``tests/coverage_exclusions_vox_xchk.txt``.
+
+================  ===================================================================
+unit              cover points
+================  ===================================================================
+top               every record type with lost 0 (MISMATCH, FAULT and SELFTEST_PASS
+                  also with lost 1); FAULT by the limit and by a self-test; a pass
+                  with another pin flagged; a failed sweep check and a failed
+                  commanded self-test; a SWEEP with its failure tag; READ of the
+                  sweep count; the fault latched; every reject code 1 to 7
+compare           an injected pin's hold across a change; an invalid compare while
+                  the channels disagree; force_safe over an injection; several pins
+                  disagreeing
+bucket            a latch by both causes at one edge; a latch on a decrementing
+                  edge; the counter saturated; a MISMATCH dropped; MISMATCH with
+                  more pins; a disagreement counted beside an injection
+selftest          a commanded start; a sweep start; the sweep due while busy; a
+                  completed sweep; a failed sweep check; a result and a SWEEP at
+                  one edge; a result and a SWEEP dropped; the wait saturated
+skew line         the valid line rising
+================  ===================================================================
+
+Formal proofs
+=============
+
+``make formal-vox_xchk`` runs SymbiYosys on ``formal/xchk_<unit>.sby`` with
+``formal/xchk_<unit>_props.sv``; every task must end in a complete proof
+(abc pdr, or smtbmc k-induction for cfg_ctrl), an undecided one fails. The
+same properties run as concurrent SVA in ``rtl/checkers/vox_xchk_props_chk.sv``
+in every simulation.
+
+=================  ============================  =============================================
+task               configuration                 property
+=================  ============================  =============================================
+xchk_compare       3 and 1 pins                  an output pin follows B only after an agreeing
+                                                 valid compare; safe after a disagreement
+xchk_bucket        3 pins                        step +W / -1, floor 0, saturation, the fault
+                                                 rising exactly at the limit, sticky, one FAULT
+                                                 record
+xchk_selftest      3 and 1 pins                  the check judges the injected pin only, one
+                                                 edge after the injection; at least 7 edges
+                                                 between injections
+xchk_core          2 pins SKEW 2, 1 pin SKEW 0   outputs the safe set at every edge from the
+                                                 latching edge until rst_sys; follow-B through
+                                                 the real skew line
+xchk_cfg_ctrl      16 and 20 pins                the active set changes only at a COMMIT, whole;
+                                                 a refused COMMIT changes nothing; locked
+                                                 COMMITs refused; the active set legal
+=================  ============================  =============================================
+
+Not proved: the whole top level, the record slots and lost flags, and the
+sweep schedule (simulation only); metastability is not modelled.
