@@ -917,8 +917,7 @@ fmon_bundle_sync prove  both clocks and both resets free, resets from one edge: 
                         offered word was sent and is live, taken once and never after
                         a drop, held unchanged while offered; ``s_delivered`` only
                         when taken, ``s_dropped`` only when not
-fmon_bundle_sync        the same with resets of at least four edges
-prove_rst4
+bundle prove_rst4       the same with resets of at least four edges
 covers                  a fault cleared, a self-test, a LOSS; a word delivered, a
                         word dropped, a word taken after a source reset
 ======================  ==========================================================
