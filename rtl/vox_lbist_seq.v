@@ -261,7 +261,9 @@ module vox_lbist_seq #(
   wire step_word_last = !step_is_shift || (data_phase_reg && data_left_reg == 0);
   // A fail, a guard trip or ABORT sends END as the next command word.
   wire [4:0] step_after = (stop && step_next < ST_END) ? ST_END : step_next;
-  wire start_now = (state_reg == ST_IDLE) && (start_cmd || auto_pending_reg);
+  // An edge that samples rst_sys is no start edge: the run_start strobe
+  // stays low through reset, though AUTO_START holds its request there.
+  wire start_now = !rst_sys && (state_reg == ST_IDLE) && (start_cmd || auto_pending_reg);
 
   reg [4:0] state_next;
 
