@@ -21,16 +21,28 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
   [delete_from_list [all_inputs] [get_ports {clk_sys clk_ref}]]
 set_load 3 [all_outputs]
 
-# System-side ports: 20% of the clk_sys period outside the block each way.
+# System-side ports: 20% of the clk_sys period outside the block each way
+# for setup. For hold, an input may change at the clock edge itself (no
+# neighbour's minimum is assumed: -min 0), and an output must hold for the
+# receiver's hold time, here an ASAP7 DFFHQNx1's (at most 37.6 ps at WC and
+# 21.8 ps at BC for clock and data slews up to 80 ps), taken as 40 ps. An
+# output's minimum delay is the negative of that hold time.
 set sys_io_delay [expr {0.2 * $clk_sys_period}]
-set_input_delay $sys_io_delay -clock clk_sys [get_ports {rst_sys s_cfg_valid s_cfg_data* m_evt_ready}]
-set_output_delay $sys_io_delay -clock clk_sys [get_ports {s_cfg_ready m_evt_valid m_evt_data* fault_sys}]
+set rx_hold 40
+set sys_inputs [get_ports {rst_sys s_cfg_valid s_cfg_data* m_evt_ready}]
+set sys_outputs [get_ports {s_cfg_ready m_evt_valid m_evt_data* fault_sys}]
+set_input_delay -max $sys_io_delay -clock clk_sys $sys_inputs
+set_input_delay -min 0 -clock clk_sys $sys_inputs
+set_output_delay -max $sys_io_delay -clock clk_sys $sys_outputs
+set_output_delay -min [expr {-$rx_hold}] -clock clk_sys $sys_outputs
 
 # Reference-side ports: the reference reset and the safety output, 20% of the
-# clk_ref period outside the block each way.
+# clk_ref period outside the block each way for setup; hold as above.
 set ref_io_delay [expr {0.2 * $clk_ref_period}]
-set_input_delay $ref_io_delay -clock clk_ref [get_ports rst_ref]
-set_output_delay $ref_io_delay -clock clk_ref [get_ports fault]
+set_input_delay -max $ref_io_delay -clock clk_ref [get_ports rst_ref]
+set_input_delay -min 0 -clock clk_ref [get_ports rst_ref]
+set_output_delay -max $ref_io_delay -clock clk_ref [get_ports fault]
+set_output_delay -min [expr {-$rx_hold}] -clock clk_ref [get_ports fault]
 
 # Crossings between the two asynchronous clocks. All are synchronized
 # (boundary toggle and levels through vox_sync_bit, the two bundle

@@ -40,6 +40,10 @@ done
 # (sta.log, whose worst must equal the flow's own figure), and each corner
 # alone with only its own libraries (sta_<corner>.log), since the shared
 # session drops arcs that one corner's library has and the other's lacks.
+# Inputs whose paths through asynchronous set and clear arcs get figures of
+# their own (flow/sta_report.tcl).
+setting() { (cd "$work" && "${orfs[@]}" --no-print-directory "print-$1" | sed -n "s/^$1: //p"); }
+export VOX_ASYNC_INPUTS="$(setting VOX_ASYNC_INPUTS)"
 sta_run() {
   VOX_DESIGN=$block VOX_NETLIST=$results/6_final.v VOX_SPEF=$results/6_final.spef VOX_SDC=$sdc \
     VOX_CORNERS="$1" sta -no_init -exit "$root/flow/sta_report.tcl" >"$out/$2.log" 2>&1 \
@@ -50,6 +54,5 @@ sta_run WC sta_WC
 sta_run BC sta_BC
 VOX_ODB=$results/6_final.odb openroad -no_init -exit "$root/flow/pnr_check.tcl" >"$out/route_check.log" 2>&1 \
   || { tail -n 20 "$out/route_check.log"; echo "FAIL pnr-flow-$block: route check"; exit 1; }
-setting() { (cd "$work" && "${orfs[@]}" --no-print-directory "print-$1" | sed -n "s/^$1: //p"); }
 python3 "$root/flow/pnr_report.py" "$work" "$block" "$out" "$(setting VOX_CLOCK_PERIODS)" \
   "$(setting VOX_SYNC_MODULES)" "$elapsed"

@@ -68,6 +68,9 @@ groups = [(a if a == b else a + "_to_" + b) + " " + check for a in sorted(period
           for check in (("setup", "hold") if a == b else ("setup",))]
 sta = lambda *names: ["%s %s %s" % (log, corner, name) for log in LOGS for corner in LOGS[log] for name in names]
 slacks = sta(*(group + " slack_ps" for group in groups))
+async_inputs = os.environ.get("VOX_ASYNC_INPUTS", "").split()  # inputs whose set/clear-arc paths are reported
+async_slacks = sta(*("from_%s %s slack_ps" % (port, check) for port in async_inputs for check in ("setup", "hold")))
+async_ends = sta(*("from_%s %s data_endpoints" % (port, check) for port in async_inputs for check in ("setup", "hold")))
 for cells, area in re.findall(r"^\s*(\d+)\s+([0-9.]+)\s+cells$", read(where("reports", "synth_stat.txt")), re.M):
     figures.update(synth_cells=cells, synth_area_um2=area)  # the last total is the design's
 drc = ["detailedroute__route__drc_errors", "detailedroute__antenna__violating__nets"]
@@ -93,7 +96,8 @@ rules = [  # figures (each must be there), rule, what a miss means
     (sta("clocks"), lambda v: sorted(v.split(",")) == sorted(periods), "clocks other than the requirements'"),
     (sta("unconstrained_ports"), lambda v: v == "none", "ports without a timed path"),
     (sta("unannotated_drivers"), lambda v: v == "0", "drivers without extracted parasitics"),
-    (slacks, lambda v: number(v) >= 0, "negative slack"),
+    (slacks + async_slacks, lambda v: number(v) >= 0, "negative slack"),
+    (async_ends, lambda v: number(v) > 0, "no data path timed through the set and clear arcs"),
     (sta("ports", "constant_ports", "groups"), lambda v: True, "")] + [
     (sta(clock + " period_ps"), lambda v, want=want: abs(number(v) - want) <= 0.05, "period vs requirements")
     for clock, want in periods.items()] + [

@@ -2,6 +2,9 @@
 # session, as the flow reads them): worst setup and hold slack per clock group
 # for every clock the SDC defines, and the ports no timed path reaches. Routed
 # (VOX_SPEF set): extracted parasitics, propagated clocks; else ideal clocks.
+# Paths through asynchronous set and clear arcs are timed, and for each input
+# of VOX_ASYNC_INPUTS (optional) its own worst setup and hold slack and the
+# number of data endpoints (not set or clear pins) its timed paths reach.
 # Env: VOX_DESIGN, VOX_NETLIST, VOX_SDC, VOX_LIBS_<corner>. A TIMING line a figure.
 set corners $::env(VOX_CORNERS)
 define_corners {*}$corners
@@ -12,6 +15,9 @@ foreach corner $corners {
 }
 read_verilog $::env(VOX_NETLIST)
 link_design $::env(VOX_DESIGN)
+# OpenSTA's default (0) leaves every path through a flop's asynchronous set or
+# clear arc untimed: neither timed nor reported as unconstrained.
+set sta_preset_clear_arcs_enabled 1
 read_sdc $::env(VOX_SDC)
 set routed [expr {[info exists ::env(VOX_SPEF)] && $::env(VOX_SPEF) ne ""}]
 if {$routed} {
@@ -131,6 +137,30 @@ foreach corner $corners {
         set slack [expr {min($slack, [get_property $path slack])}]
       }
       puts [format "TIMING corner=%s group=%s check=%s slack_ps=%.1f" $corner $name $kind $slack]
+    }
+  }
+  set async_inputs {}
+  if {[info exists ::env(VOX_ASYNC_INPUTS)]} {
+    set async_inputs $::env(VOX_ASYNC_INPUTS)
+  }
+  foreach input $async_inputs {
+    foreach {kind delay} {setup max hold min} {
+      set paths [find_timing_paths -corner $corner -path_delay $delay -from [get_ports $input] \
+        -group_path_count 100000 -endpoint_path_count 1 -unique_paths_to_endpoint]
+      if {[llength $paths] == 0} {
+        puts "TIMING corner=$corner group=from_$input check=$kind slack=none"
+        continue
+      }
+      set slack [get_property [lindex $paths 0] slack]
+      set data_ends 0
+      foreach path $paths {
+        set slack [expr {min($slack, [get_property $path slack])}]
+        if {![regexp {/(RESETN|SETN)$} [get_full_name [get_property $path endpoint]]]} {
+          incr data_ends
+        }
+      }
+      puts [format "TIMING corner=%s group=from_%s check=%s slack_ps=%.1f data_endpoints=%d" \
+        $corner $input $kind $slack $data_ends]
     }
   }
 }

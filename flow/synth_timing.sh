@@ -46,7 +46,7 @@ for corner in WC BC; do
   clocks=$(echo "$lines" | sed -n 's/.* clocks=\([^ ]*\)$/\1/p' | tr ',' '\n' | grep -c . || true)
   [ "$clocks" -gt 0 ] || { echo "FAIL: $corner: no clock list"; exit 1; }
   want=$((clocks * (clocks + 1)))
-  [ "$(echo "$lines" | grep -c 'slack_ps=')" -eq "$want" ] || { echo "FAIL: $corner: missing slack figures (want $want)"; status=1; }
+  [ "$(echo "$lines" | grep -v 'group=from_' | grep -c 'slack_ps=')" -eq "$want" ] || { echo "FAIL: $corner: missing slack figures (want $want)"; status=1; }
   echo "$lines" | grep -q 'constraints_complete=1$' || { echo "FAIL: $corner: check_setup found unconstrained or broken timing"; status=1; }
   echo "$lines" | grep -q ' unconstrained_ports=none ' || { echo "FAIL: $corner: ports without a timed path"; status=1; }
   if echo "$lines" | grep -q 'slack_ps=-'; then echo "FAIL: $corner: negative slack"; status=1; fi

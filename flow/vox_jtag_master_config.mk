@@ -19,6 +19,10 @@ export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/flow/keep_hierarchy_synth.tcl
 export VOX_SYNC_MODULES = vox_sync_bit
 export VOX_KEEP_MODULES = $(VOX_SYNC_MODULES)
 export POST_SYNTH_TCL = $(PROJECT_ROOT)/flow/keep_sync_place.tcl
+# Every stage times the asynchronous set and clear arcs (flow/platform_hook.tcl,
+# which also runs the platform's own PLATFORM_TCL), as the sign-off STA does;
+# override, since the platform's config sets PLATFORM_TCL after this file.
+override export PLATFORM_TCL = $(PROJECT_ROOT)/flow/platform_hook.tcl
 
 export CORNER = WC
 export CORNERS = WC BC

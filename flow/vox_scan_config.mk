@@ -24,6 +24,10 @@ export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/flow/keep_hierarchy_synth.tcl
 export VOX_SYNC_MODULES = vox_sync_bit vox_reset_sync
 export VOX_KEEP_MODULES = $(VOX_SYNC_MODULES)
 export POST_SYNTH_TCL = $(PROJECT_ROOT)/flow/keep_sync_place.tcl
+# Every stage times the asynchronous set and clear arcs (flow/platform_hook.tcl,
+# which also runs the platform's own PLATFORM_TCL), as the sign-off STA does;
+# override, since the platform's config sets PLATFORM_TCL after this file.
+override export PLATFORM_TCL = $(PROJECT_ROOT)/flow/platform_hook.tcl
 
 export CORNER = WC
 export CORNERS = WC BC
@@ -40,6 +44,10 @@ export HOLD_SLACK_MARGIN = 25
 # The requirements' clock periods in ps; `make pnr` fails unless the SDC, as
 # the sign-off STA reads it, sets exactly these.
 export VOX_CLOCK_PERIODS = clk_sys=2500 tck=20000
+# trst_n's paths through the TAP's asynchronous set and clear arcs (into the
+# event FIFO, to tdo, tdo_oe and the pins) are reported and checked on their
+# own: flow/sta_report.tcl, flow/pnr_report.py.
+export VOX_ASYNC_INPUTS = trst_n
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60

@@ -19,6 +19,10 @@ export VOX_SYNC_MODULES =
 # exercises the XORs that judge (the injection cannot be folded into them).
 export SYNTH_CANONICALIZE_TCL = $(PROJECT_ROOT)/flow/keep_hierarchy_synth.tcl
 export VOX_KEEP_MODULES = vox_xchk_pin_compare
+# Every stage times the asynchronous set and clear arcs (flow/platform_hook.tcl,
+# which also runs the platform's own PLATFORM_TCL), as the sign-off STA does;
+# override, since the platform's config sets PLATFORM_TCL after this file.
+override export PLATFORM_TCL = $(PROJECT_ROOT)/flow/platform_hook.tcl
 
 export CORNER = WC
 export CORNERS = WC BC
