@@ -105,19 +105,20 @@ tdo            in    1      async    from the target; through the engine's synch
 Parameters
 ==========
 
-================  =======  =============  ==================  ======================
-parameter         default  legal range    elaboration check   what
-================  =======  =============  ==================  ======================
-RESET_HALF        16       4 .. 65,535    yes                 TCK_HALF after reset
-RESET_SAMPLE_DLY  4        1 .. 65,535    yes                 TDO_SAMPLE_DLY after reset
-RESET_TIMEOUT     1024     0 .. 65,535    yes                 FRAME_TIMEOUT after reset
-================  =======  =============  ==================  ======================
+================  =======  ==============  ==================  ======================
+parameter         default  legal range     elaboration check   what
+================  =======  ==============  ==================  ======================
+RESET_HALF        16       4 .. 65,535     yes                 TCK_HALF after reset
+RESET_SAMPLE_DLY  4        1 .. 65,535     yes                 TDO_SAMPLE_DLY after reset
+RESET_TIMEOUT     1024     0, 4 .. 65,535  yes                 FRAME_TIMEOUT after reset
+================  =======  ==============  ==================  ======================
 
 An illegal value instances a module named after the broken rule, which stops
-elaboration. The FIFO depth (32), the word width (32), the synchronizer
-depth (2) and the record types are fixed; the names are in
-``rtl/vox_spi2jtag_defs.vh``. With the defaults TCK is clk_sys / 32 and a
-frame may stay open 262,144 clk_sys cycles (655 us at 400 MHz).
+elaboration. RESET_TIMEOUT 1 to 3 would time out every WRITE_REG from reset
+on, so that no frame could raise it (`Registers`_). The FIFO depth (32), the
+word width (32), the synchronizer depth (2) and the record types are fixed;
+the names are in ``rtl/vox_spi2jtag_defs.vh``. With the defaults TCK is clk_sys / 32 and a
+frame may stay open 262,145 clk_sys cycles (655 us at 400 MHz).
 
 SPI timing
 ==========
@@ -387,9 +388,12 @@ no sequence count.
 code  name         when                                                           flag
 ====  ===========  =============================================================  ====
 1     EMPTY        cs_n rose with no SCLK edge in the frame                       [0]
-2     TIMEOUT      the frame was open FRAME_TIMEOUT x 256 cycles (0 = off);       [1]
-                   reported at once; the rest of the frame is ignored and MISO
-                   sends 0x00 from the next byte on
+2     TIMEOUT      the frame still open at the (256 x FRAME_TIMEOUT + 1)-th       [1]
+                   edge after the edge that opens it (the one that sees cs_n
+                   low); 0 = off. Flag, counter and link record are taken at
+                   that edge, unless cs_n's rise acts there; the record's bits
+                   are the SCLK rises taken before that edge. The rest of the
+                   frame is ignored and MISO sends 0x00 from the next byte on
 3     BAD_OP       unknown opcode (a complete opcode byte); later, after the      [2]
                    length and CRC checks, a bad register address
 4     LENGTH       the frame's bit count is not its operation's length: cut       [3]
@@ -429,7 +433,13 @@ addr     name             bits    reset               meaning
 0x01     TDO_SAMPLE_DLY   [15:0]  RESET_SAMPLE_DLY    engine sample delay D; 0 acts as 1
 0x02     IRQ_MASK         [2:0]   0                   1 enables a cause (`Interrupt`_)
 0x03     FRAME_TIMEOUT    [15:0]  RESET_TIMEOUT       frame time-out in units of 256 cycles;
-                                                      0: no time-out
+                                                      0: no time-out. Legal: 0, or longer
+                                                      than the longest frame the host
+                                                      sends at its SCLK (at least 4 at
+                                                      clk_sys / 16); a shorter time-out
+                                                      fails every such frame, and one
+                                                      below a WRITE_REG's length can only
+                                                      be left by rst_sys
 0x04     ERR_CLEAR        [7:0]   write only          bit i clears flag i and ERR_COUNT[i];
                                                       bit 7 also clears the engine's flag
 =======  ===============  ======  ==================  ======================================
@@ -437,6 +447,15 @@ addr     name             bits    reset               meaning
 The engine takes TCK_HALF and TDO_SAMPLE_DLY only while it is idle: a value
 written during a command stream applies from the next one. Choose them by
 the engine's round-trip rule ``RT + 2 <= H + min(D, H)``.
+
+FRAME_TIMEOUT. A frame times out when cs_n stays low more than 256 x
+FRAME_TIMEOUT + 1 cycles, one more or less through the synchronizers
+(`Errors`_). A frame of b bytes at SCLK period S, even duty cycle, keeps
+cs_n low tCSS + (8 b - 0.5) S + tCSH cycles (first to last SCLK edge between
+the two). A WRITE_REG (7 bytes) at S = 16 and the 8-cycle tCSS and tCSH is
+8 + 55.5 x 16 + 8 = 904 cycles: 1 to 3 (256 to 768) time out every
+WRITE_REG, so only rst_sys sets the register back, and 1 also times out a
+NOP (2 bytes, 264 cycles).
 
 Interrupt
 =========

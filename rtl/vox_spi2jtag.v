@@ -34,6 +34,9 @@ module vox_spi2jtag #(
 
   localparam integer MAX_SETTING = 65535;
   localparam integer MIN_HALF = 4;
+  // A nonzero time-out below 4 units (1,024 cycles) is shorter than a
+  // WRITE_REG at SCLK = clk_sys / 16: no frame could ever raise it.
+  localparam integer MIN_TIMEOUT = 4;
 
   // Elaboration-time parameter checks. Verilog-2005 has no $error in a
   // generate block, so an illegal setting instances a module that does not
@@ -45,8 +48,9 @@ module vox_spi2jtag #(
     if (RESET_SAMPLE_DLY < 1 || RESET_SAMPLE_DLY > MAX_SETTING) begin : g_bad_sample_dly
       vox_spi2jtag_param_error_reset_sample_dly_must_be_1_to_65535 u_param_error ();
     end
-    if (RESET_TIMEOUT < 0 || RESET_TIMEOUT > MAX_SETTING) begin : g_bad_timeout
-      vox_spi2jtag_param_error_reset_timeout_must_be_0_to_65535 u_param_error ();
+    if (RESET_TIMEOUT < 0 || (RESET_TIMEOUT > 0 && RESET_TIMEOUT < MIN_TIMEOUT) ||
+        RESET_TIMEOUT > MAX_SETTING) begin : g_bad_timeout
+      vox_spi2jtag_param_error_reset_timeout_must_be_0_or_4_to_65535 u_param_error ();
     end
   endgenerate
 
