@@ -33,7 +33,8 @@ Block diagram
             |   +--> dr_regs (BYPASS, IDCODE)      |
             |   +--> bsr (52 cells) --upd_o/oe--+  |
             |            |                      |  |
-            |        tdo (negedge) -------------|--|--- & ~override --> tdo, tdo_oe
+            |        tdo (negedge) -------------|--|------------------> tdo
+            |        tdo_oe (negedge) ----------|--|--- & ~override --> tdo_oe
             |                                   |  |
             +--> tck_activity (toggle) ==sync==>|==|==> stall_guard --override--+
             +--> tap_tlr              ==sync==>|==|==>   ^   |                 |
@@ -335,8 +336,8 @@ Stall guard
 ===========
 
 The guard lives in clk_sys. It sees TCK only through three flops of the TCK
-domain, each brought in by a ``vox_sync_bit`` (2 flops, not reset, sampling
-continuously):
+domain, each brought in by a ``vox_sync_bit`` (2 flops on the receiving clock's
+rising edge, not reset, sampling continuously):
 
 * ``tck_activity`` (toggle): a change of the synchronized value is one
   *activity pulse*, detected against one more flop.
@@ -357,9 +358,12 @@ every state; only ARMED acts on it.
                 | INIT |----------------->|TRIPPED|<-----------------+
                 +------+  TRIP(sys reset) +-------+                  |
                    | not owned             |  tlr seen: RELEASE       | expired:
-                   v                       v                          | TRIP(stall)
-                +------+  owned        +-------+                      |
-                | IDLE |-------------->| ARMED |----------------------+
+                   v                       |                          | TRIP(stall)
+                +------+                   |                          |
+                | IDLE |<------------------+                          |
+                |      |                                              |
+                |      |  owned        +-------+                      |
+                |      |-------------->| ARMED |----------------------+
                 |      |<--------------|       |
                 +------+  not owned    +-------+
 
@@ -377,9 +381,9 @@ every state; only ARMED acts on it.
   the pins, not test-owned, return to the core, and the guard re-decides
   from the owned level at release.
 * TRIPPED drives ``guard_override = 1`` and ``guard_tripped = 1``. Only the
-  synchronized ``tap_tlr`` leaves it (RELEASE), whatever instruction is loaded
-  meanwhile and whether or not TCK resumes. trst_n sets ``tap_tlr``
-  asynchronously, so the release does not wait for TCK.
+  synchronized ``tap_tlr`` leaves it (to IDLE), with a RELEASE record, whatever
+  instruction is loaded meanwhile and whether or not TCK resumes. trst_n sets
+  ``tap_tlr`` asynchronously, so the release does not wait for TCK.
 * In ARMED, loss of ownership is checked before expiry: if both come in one
   cycle the guard goes to IDLE without a trip, since the pins are back with
   the core and there is nothing left to protect.
@@ -577,17 +581,14 @@ type  name        source     tag           value
   write-side reset touches: ``tap_tlr`` as that edge sampled it (an entry by
   TMS is recorded one edge after the edge that makes it), and the state that
   edge left the TAP in, which is its next-state decode ``tlr_next`` from
-  tap_ctrl, or Test-Logic-Reset if trst_n had been low since the edge before
-  (an entry by trst_n is recorded at the next rising edge, even in the cycle
-  right after the TAP left Test-Logic-Reset).
+  tap_ctrl, or Test-Logic-Reset if trst_n was low at that edge. An entry by
+  trst_n is recorded at the next rising edge, even in the cycle right after
+  the TAP left Test-Logic-Reset; trst_n's level at an edge, sampled like tms
+  (with tck running trst_n changes with tms timing), tells whether the TAP
+  stays in reset.
 * One entry gives one record, however long trst_n is held low across tck
   edges. trst_n asserted while the TAP is in Test-Logic-Reset is no entry and
   gives none.
-* Limit: trst_n asserted in the tck cycle right after the first rising edge
-  at which trst_n is high after it was low gives no record. At that edge the
-  TCK domain cannot tell trst_n still low from trst_n released and asserted
-  again without sampling trst_n, which would take a synchronizer on the
-  asynchronous reset.
 * The cause is trst_n if trst_n has been low since the previous tck rising
   edge (a flag set asynchronously by trst_n and cleared by each rising edge
   while trst_n is high), else TMS. An entry by trst_n with TCK stopped is
@@ -597,10 +598,11 @@ type  name        source     tag           value
   full: a record is refused and the next record written carries lost = 1,
   exactly as after a full FIFO. The write side leaves reset on the second
   tck rising edge after the registered rst_sys falls (after an rst_sys with
-  TCK stopped, the first two tck rising edges once TCK resumes). rst_sys
-  clears the words the FIFO holds and the lost flag of words a full FIFO
-  refused before it; the flag of words refused during the reset is cleared
-  only by the next record written, or by a tck edge that finds trst_n
+  TCK stopped, the first two tck rising edges once TCK resumes; a record at
+  either of these two edges is refused). rst_sys clears the words the FIFO
+  holds and the lost flag of words a full FIFO refused before it; the flag
+  of words refused during the reset is cleared only by the next record
+  written, or by a tck edge that finds trst_n
   asserted since the previous edge while the write side is in reset (this
   reset or a later one, if no record was written in between): trst_n and
   rst_sys together reset the whole event path. That is the

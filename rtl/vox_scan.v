@@ -16,7 +16,11 @@ module vox_scan #(
 ) (
     // TAP
     input wire tck,
+    // trst_n resets the TAP asynchronously, and the event source also samples
+    // its level at tck rising edges (with tck running it has tms timing).
+    /* verilator lint_off SYNCASYNCNET */
     input wire trst_n,
+    /* verilator lint_on SYNCASYNCNET */
     input wire tms,
     input wire tdi,
     output wire tdo,

@@ -32,8 +32,11 @@ module vox_scan_evt_src #(
   // tlr_prev_reg: tap_tlr as sampled at the previous rising edge, which sees
   // an entry by TMS one edge after it.
   // tlr_after_reg: Test-Logic-Reset as the previous rising edge left the TAP
-  // (its next state, or reset if trst_n was low since the edge before); it
-  // sees an entry by trst_n even in the cycle after the TAP left reset.
+  // (its next state, or reset if trst_n was low at that edge); it sees an
+  // entry by trst_n even in the cycle after the TAP left reset. While tck
+  // runs trst_n changes with tms timing, so its level at an edge is sampled
+  // like tms; trst_flag_reg cannot stand in for it, since it also holds a
+  // trst_n released before that edge, when the TAP leaves reset.
   reg tlr_prev_reg;
   reg tlr_after_reg;
   // Sticky drop flag of words refused by a full FIFO. Reset by the FIFO's
@@ -119,7 +122,7 @@ module vox_scan_evt_src #(
 
   always @(posedge tck) begin
     tlr_prev_reg  <= tap_tlr;
-    tlr_after_reg <= tap_tlr_next | trst_flag_reg;
+    tlr_after_reg <= tap_tlr_next | ~trst_n;
     rst_lost_reg  <= rst_lost_next;
   end
 

@@ -61,7 +61,7 @@ module vox_scan_evt_src_chk #(
 
   always @(posedge tck) begin
     ref_tlr_prev  <= tap_tlr;
-    ref_tlr_after <= tap_tlr_next || ref_trst_pending;
+    ref_tlr_after <= tap_tlr_next || !trst_n;
   end
 
   always @(posedge tck or posedge wr_rst) begin

@@ -68,8 +68,11 @@ class TckModel {
     }
     tlr_prev = tlr_now;
     // The state this edge leaves the TAP in: its next state, or
-    // Test-Logic-Reset if trst_n was low since the edge before.
-    tlr_after = tap_next(current, tms) == kTestLogicReset || trst_flag;
+    // Test-Logic-Reset if trst_n is low at this edge (with tck running it
+    // changes with tms timing and is sampled like tms). The trst flag is not
+    // that level: it also holds a trst_n released before this edge, which
+    // leaves the TAP to its next state.
+    tlr_after = tap_next(current, tms) == kTestLogicReset || trst_low;
     // Under trst_n the TAP flops and the trst flag are held in reset; once
     // trst_n is high an edge clears the flag.
     if (trst_low) return;

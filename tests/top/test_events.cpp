@@ -50,6 +50,10 @@ class EventsTest {
     send(vox::cfg_word(vox::kCfgCommit, 0));
     drain();
 
+    // First, from a quiet event path, so that its records are the only ones
+    // in flight and a failure is the first reported.
+    trst_entry_after_release();
+    watchdog("trst_n entry right after a trst_n release");
     blocked_bursts();
     watchdog("blocked bursts");
     backlog_priority_and_rate();
@@ -612,9 +616,10 @@ class EventsTest {
     quiet_tap(2);
     expect_records("trst_n one tck cycle after leaving Test-Logic-Reset", {by_trst});
 
-    // The specification's limit: trst_n again in the tck cycle right after
-    // the first edge that follows a trst_n assertion gives no second record;
-    // one Run-Test/Idle edge more and it gives one.
+    // trst_n again in the tck cycle right after the first edge that follows
+    // a trst_n assertion: that edge had trst_n high and left the TAP in
+    // Run-Test/Idle, so this is a second entry and a second record; the same
+    // with one Run-Test/Idle edge more.
     harness_.goto_state(vox::kRunIdle);
     harness_.queue_bit(false, false);
     quiet_tap(0);
@@ -623,7 +628,7 @@ class EventsTest {
     quiet_tap(0);
     trst_stopped();
     quiet_tap(1);
-    expect_records("trst_n again one edge after a trst_n entry", {by_trst});
+    expect_records("trst_n again one edge after a trst_n entry", {by_trst, by_trst});
     harness_.goto_state(vox::kRunIdle);
     harness_.queue_bit(false, false);
     quiet_tap(0);
@@ -658,6 +663,107 @@ class EventsTest {
     quiet_tap(0);
     expect_records("TMS reset after trst_n", {by_tms});
     if (!harness_.drain()) harness_.fail("event path not quiet after the entry cases");
+  }
+
+  // tck rising edges since the given count, and tck low and stopped.
+  bool tck_low_after(uint64_t rises_before, uint64_t rises) const {
+    return harness_.tck_model().rises == rises_before + rises && !harness_.tck_level() &&
+           !harness_.tck_running();
+  }
+
+  // The TAP, the IR latch and the pins as the model has them after trst_n:
+  // Test-Logic-Reset, IDCODE, pins with the core.
+  void expect_reset_state(const char* what) {
+    const vox::TckModel& model = harness_.tck_model();
+    if (model.state != vox::kTestLogicReset || model.ir_value != harness_.params().idcode_op)
+      harness_.fail("%s: the model has %s and IR 0x%x, not Test-Logic-Reset and IDCODE", what,
+                    vox::tap_state_name(model.state), model.ir_value);
+    if (harness_.dut_tap_state() != model.state)
+      harness_.fail("%s: TAP in %s, model %s", what, vox::tap_state_name(harness_.dut_tap_state()),
+                    vox::tap_state_name(model.state));
+    if (harness_.dut_ir_value() != model.ir_value)
+      harness_.fail("%s: IR latch 0x%x, model 0x%x", what, harness_.dut_ir_value(), model.ir_value);
+    if (harness_.pad_o() != harness_.core_o() || harness_.pad_oe() != harness_.core_oe())
+      harness_.fail("%s: pins not with the core", what);
+  }
+
+  // A trst_n entry in the tck cycle right after the first rising edge at
+  // which trst_n is high again (spec, Events): that edge sampled trst_n high
+  // and left the TAP in Run-Test/Idle, so the second assertion is an entry
+  // like any other, recorded with cause trst_n at the next rising edge, and
+  // the next TCK record carries lost = 0. Legal input throughout: tms and
+  // trst_n change only with tck low after a falling edge, and trst_n is
+  // released with tms = 1 (Integration requirements).
+  void trst_entry_after_release() {
+    const uint32_t by_trst = vox::make_record(vox::kRecTapReset, false, 0, vox::kResetCauseTrst);
+    const uint32_t bypass = harness_.params().bypass_op();
+    static_assert(vox::kResetCauseTrst == 2, "TAP_RESET cause trst_n is 2 (spec, Events)");
+    drain();
+    harness_.set_tck_cycles(kFastTckCycles);
+    harness_.goto_state(vox::kRunIdle);
+    harness_.queue_bit(false, false);  // an edge sees Run-Test/Idle
+    quiet_tap(0);
+    harness_.take_delivered();
+
+    // 1. trst_n low for kTrstCycles clk_sys cycles; rising edge r0 with
+    // tms = 1 and its falling edge come in them; released with tck low.
+    uint64_t rises = harness_.tck_model().rises;
+    harness_.set_trst(true);
+    harness_.queue_bit(true, false);
+    harness_.run_cycles(kTrstCycles);
+    if (!tck_low_after(rises, 1))
+      harness_.fail("trst_n entry after release: r0 and its falling edge not within trst_n low");
+    harness_.set_trst(false);
+    // 2. tms = 0; r1, the first rising edge with trst_n high, to Run-Test/Idle.
+    rises = harness_.tck_model().rises;
+    harness_.queue_bit(false, false);
+    harness_.tap_run();
+    if (!tck_low_after(rises, 1) || harness_.tck_model().state != vox::kRunIdle ||
+        harness_.dut_tap_state() != vox::kRunIdle)
+      harness_.fail("trst_n entry after release: not in Run-Test/Idle after r1 (TAP %s, model %s)",
+                    vox::tap_state_name(harness_.dut_tap_state()),
+                    vox::tap_state_name(harness_.tck_model().state));
+    harness_.run_cycles(kQuietCycles);
+    expect_records("trst_n entry after release: r0", {by_trst});
+
+    // 3. Before the next rising edge: tms = 1 (r2's bit, held back), trst_n
+    // low for kTrstCycles cycles and released. The model must see an entry.
+    if (!harness_.tck_model().trst_makes_entry())
+      harness_.fail("trst_n entry after release: the model sees no entry");
+    rises = harness_.tck_model().rises;
+    harness_.resume_tck_at(harness_.now() + (kTrstCycles + kQuietCycles) * harness_.clk_period());
+    harness_.queue_bit(true, false);
+    harness_.set_trst(true);
+    harness_.run_cycles(kTrstCycles);
+    expect_reset_state("trst_n entry after release, trst_n low");
+    harness_.set_trst(false);
+    expect_reset_state("trst_n entry after release, trst_n released");
+    if (harness_.tck_model().rises != rises || harness_.tck_level())
+      harness_.fail("trst_n entry after release: a tck edge before the release");
+    harness_.run_cycles(kQuietCycles / 2);
+    expect_records("trst_n entry after release: before r2", {});
+
+    // 4. r2 (tms = 1) records the entry; r3 (tms = 0) to Run-Test/Idle.
+    harness_.queue_bit(false, false);
+    harness_.tap_run();
+    if (!tck_low_after(rises, 2))
+      harness_.fail("trst_n entry after release: %" PRIu64 " rising edges for r2 and r3",
+                    harness_.tck_model().rises - rises);
+    harness_.run_cycles(kQuietCycles);
+    const std::vector<uint32_t> at_r2 = harness_.take_delivered();
+    if (at_r2.size() != 1 || vox::record_type(at_r2[0]) != vox::kRecTapReset ||
+        vox::record_lost(at_r2[0]) || vox::record_value(at_r2[0]) != vox::kResetCauseTrst)
+      harness_.fail("trst_n entry after release: %zu records at r2 (first 0x%08x), expected one "
+                    "TAP_RESET with lost = 0 and cause %u (trst_n)",
+                    at_r2.size(), at_r2.empty() ? 0u : at_r2[0],
+                    static_cast<unsigned>(vox::kResetCauseTrst));
+
+    // Then an IR scan of BYPASS: its UPDATE_IR follows with lost = 0.
+    harness_.ir_scan(bypass, vox::kRunIdle);
+    quiet_tap(0);
+    expect_records("trst_n entry after release: BYPASS scan",
+                   {vox::make_record(vox::kRecUpdateIr, false, 0, bypass)});
+    if (!harness_.drain()) harness_.fail("event path not quiet after the trst_n release case");
   }
 
   Harness harness_;

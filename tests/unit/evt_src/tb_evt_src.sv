@@ -155,7 +155,9 @@ module tb_evt_src;
   // - two views of the previous rising edge, kept through trst_n and wr_rst
   //   and undefined until the first edge: tap_tlr as that edge sampled it,
   //   and the state it left the TAP in as the rule reads it (tap_tlr_next
-  //   there, or Test-Logic-Reset if the trst flag was set there).
+  //   there, or Test-Logic-Reset if trst_n was low at that edge; the trst
+  //   flag cannot stand in for that level, as it also holds a trst_n
+  //   released before the edge).
   // - lost flags, each cleared by a written record:
   //   ref_lost: records a full FIFO refused; wr_rst clears it.
   //   ref_rst_lost: records refused while the write side is in reset, in
@@ -202,22 +204,22 @@ module tb_evt_src;
   int n_old_report_kept = 0;
   int n_long_ir_values = 0;
   int n_trst_no_entry = 0;
-  // trst_n entries in the cycle right after the edge that left TLR, outside
-  // the Limit: recorded.
+  // trst_n entries in the cycle right after the edge that left TLR, with
+  // trst_n high since the edge before it: recorded.
   int n_trst_after_tlr_exit = 0;
   int n_trst_held_written = 0;
   int n_entry_after_wr_rst = 0;
-  // trst_n entries within the Limit, which give no record: the first edge
-  // after the earlier assertion (as the Limit names it), or the first edge
-  // after trst_n held low across edges was released.
-  int n_limit_after_pulse = 0;
-  int n_limit_after_held = 0;
+  // trst_n entries in the cycle right after the first edge at which trst_n
+  // is high again, where the trst flag is still set: recorded like any
+  // other. The earlier assertion a pulse between two edges, or trst_n held
+  // low across edges and released.
+  int n_reentry_after_pulse = 0;
+  int n_reentry_after_held = 0;
 
   // Entry model, from what the Events section calls an entry: the TAP
   // reaching Test-Logic-Reset from another state, by a rising edge (TMS) or
   // by trst_n asserted outside it. Each entry owes one record at the next
-  // rising edge, except a trst_n entry within the Limit. The rule above is
-  // checked against this model at every edge.
+  // rising edge. The rule above is checked against this model at every edge.
   // An entry since the previous edge, or made by it through TMS.
   bit ent_pending = 0;
   // That entry is a trst_n assertion.
@@ -289,7 +291,7 @@ module tb_evt_src;
     logic [WORD_WIDTH-1:0] act_data[NUM_DUTS];
     logic tlr_entry;
     logic tms_entry_now;
-    logic in_limit;
+    logic after_release;
     logic owed_record;
     logic update_ir_exit;
     logic event_now;
@@ -322,16 +324,17 @@ module tb_evt_src;
     tlr_entry = ref_prev_known && tap_tlr && !(ref_prev_tlr && ref_prev_after);
     update_ir_exit = (tap_state == TAP_UPDATE_IR);
 
-    // The entry model's view of this edge. A trst_n entry is within the
-    // Limit when the trst flag was set at the previous edge: the TAP left
-    // Test-Logic-Reset at that edge, just after trst_n released.
+    // The entry model's view of this edge. A trst_n entry comes right after
+    // a release when the trst flag was set at the previous edge: the TAP
+    // left Test-Logic-Reset at that edge, just after trst_n released. It is
+    // owed a record like any other.
     tms_entry_now = trst_n && (tap_state != TAP_RESET) &&
         (tck_tb_pkg::tap_next(tap_state, tms) == TAP_RESET);
-    in_limit = ent_pending && ent_by_trst && prev_flag;
-    owed_record = ent_pending && !in_limit;
+    after_release = ent_pending && ent_by_trst && prev_flag;
+    owed_record = ent_pending;
     if (ent_pending && !tap_tlr) $fatal(1, "FAIL testbench: TLR entry pending outside TLR");
-    if (in_limit && !prev_left_tlr)
-      $fatal(1, "FAIL testbench: Limit entry without an edge that left TLR");
+    if (after_release && !prev_left_tlr)
+      $fatal(1, "FAIL testbench: entry after a release without an edge that left TLR");
     if (ref_prev_known && owed_record != tlr_entry)
       fail($sformatf(
            "reference: the TAP_RESET rule gives %b, the entry model %b (pending=%b by_trst=%b)",
@@ -344,11 +347,12 @@ module tb_evt_src;
     // that edge's tap_tlr_next is the tap_tlr it left.
     if (ref_prev_known && !ref_trst_flag && tap_tlr !== ref_prev_tlr_next)
       $fatal(1, "FAIL testbench: tap_tlr=%b after tap_tlr_next=%b", tap_tlr, ref_prev_tlr_next);
-    if (ref_prev_known && in_limit) begin
-      if (prev_trst_fell) n_limit_after_pulse++;
-      else n_limit_after_held++;
+    if (ref_prev_known && after_release) begin
+      if (prev_trst_fell) n_reentry_after_pulse++;
+      else n_reentry_after_held++;
     end
-    if (ref_prev_known && owed_record && ent_by_trst && prev_left_tlr) n_trst_after_tlr_exit++;
+    if (ref_prev_known && owed_record && ent_by_trst && prev_left_tlr && !after_release)
+      n_trst_after_tlr_exit++;
     if (ref_prev_known && ref_trst_flag && !ent_pending) n_trst_no_entry++;
     if (tlr_entry && update_ir_exit) $fatal(1, "FAIL testbench: TLR entry seen in Update-IR");
     // The TLR history is undefined before the first edge; the write side
@@ -455,7 +459,7 @@ module tb_evt_src;
     ent_pending        = tms_entry_now;
     ent_by_trst        = 0;
     ref_prev_tlr       = tap_tlr;
-    ref_prev_after     = tap_tlr_next || ref_trst_flag;
+    ref_prev_after     = tap_tlr_next || !trst_n;
     ref_prev_tlr_next  = tap_tlr_next;
     ref_prev_known     = 1;
     ref_prev_wr_rst    = wr_rst;
@@ -935,8 +939,8 @@ module tb_evt_src;
     int before_cleared;
     int before_no_entry;
     int before_after_rst;
-    int before_limit_pulse;
-    int before_limit_held;
+    int before_reentry_pulse;
+    int before_reentry_held;
 
     // Power-up: trst_n and wr_rst together, tck stopped. The first edge
     // defines the TLR history under the write-side reset; nothing is
@@ -1074,47 +1078,52 @@ module tb_evt_src;
     expect_count("trst_n pulse in Run-Test/Idle just entered from TLR: TMS records",
                  n_tms_reset_written, before_tms);
 
-    // Limit: trst_n asserted again in the cycle right after the first edge
-    // that follows an earlier assertion. The earlier pulse, from
-    // Run-Test/Idle, is an entry recorded at that edge, which leaves TLR on
-    // tms = 0; the second pulse re-enters TLR and gives no second record.
+    // trst_n asserted again in the cycle right after the first edge that
+    // follows an earlier assertion. The earlier pulse, from Run-Test/Idle,
+    // is an entry recorded at that edge, which samples trst_n high and
+    // leaves TLR on tms = 0; the second pulse re-enters TLR, a second entry
+    // and a second record.
     before_tms = n_tms_reset_written;
     before_trst = n_trst_written;
-    before_limit_pulse = n_limit_after_pulse;
+    before_reentry_pulse = n_reentry_after_pulse;
     goto_run_idle();
     tck_cycle(1'b0);  // an edge sees Run-Test/Idle
     mark_writes();
     trst_pulse();
     tck_cycle(1'b0);  // the trst record; leaves TLR
-    expect_writes("Limit: records at the first edge after the first pulse", 1);
+    expect_writes("trst_n again right after a pulse: records at the first edge after it", 1);
     trst_pulse();  // re-enters TLR in the cycle right after that edge
     tck_cycle(1'b1);
-    expect_writes("Limit: records at the edge after the second pulse", 1);
+    expect_writes("trst_n again right after a pulse: records at the edge after the second", 2);
     tms_bits(4, 1'b1);
-    expect_writes("Limit: records", 1);
-    expect_count("Limit: trst records", n_trst_written, before_trst + 1);
-    expect_count("Limit: TMS records", n_tms_reset_written, before_tms);
-    expect_count("Limit: entries within the Limit", n_limit_after_pulse, before_limit_pulse + 1);
+    expect_writes("trst_n again right after a pulse: records", 2);
+    expect_count("trst_n again right after a pulse: trst records", n_trst_written, before_trst + 2);
+    expect_count("trst_n again right after a pulse: TMS records", n_tms_reset_written, before_tms);
+    expect_count("trst_n again right after a pulse: entries right after a release",
+                 n_reentry_after_pulse, before_reentry_pulse + 1);
 
-    // The same Limit when the earlier assertion found the TAP in TLR and
-    // made no record: the entry by the second pulse makes none either.
-    before_limit_pulse = n_limit_after_pulse;
+    // The same when the earlier assertion found the TAP in TLR and made no
+    // record: the entry by the second pulse makes one.
+    before_trst = n_trst_written;
+    before_reentry_pulse = n_reentry_after_pulse;
     mark_writes();
     trst_pulse();  // in TLR, seen by the edges above: no entry
     tck_cycle(1'b0);  // leaves TLR
     trst_pulse();
     tck_cycle(1'b1);
     tms_bits(3, 1'b1);
-    expect_writes("Limit after a trst_n pulse in TLR: records", 0);
-    expect_count("Limit after a trst_n pulse in TLR: entries within the Limit", n_limit_after_pulse,
-                 before_limit_pulse + 1);
+    expect_writes("trst_n again right after a pulse in TLR: records", 1);
+    expect_count("trst_n again right after a pulse in TLR: trst records", n_trst_written,
+                 before_trst + 1);
+    expect_count("trst_n again right after a pulse in TLR: entries right after a release",
+                 n_reentry_after_pulse, before_reentry_pulse + 1);
 
     // trst_n held low across 2 edges from Run-Test/Idle and released, then
     // an edge leaves TLR and trst_n asserts again in the next cycle: the
-    // trst flag was set at that edge, so by the rule the second entry makes
-    // no record, as within the Limit.
+    // trst flag was still set at that edge, but trst_n was high there, so
+    // the second entry makes a second record.
     before_trst = n_trst_written;
-    before_limit_held = n_limit_after_held;
+    before_reentry_held = n_reentry_after_held;
     goto_run_idle();
     tck_cycle(1'b0);  // an edge sees Run-Test/Idle
     mark_writes();
@@ -1127,16 +1136,16 @@ module tb_evt_src;
     trst_pulse();
     tck_cycle(1'b1);
     tms_bits(3, 1'b1);
-    expect_writes("second entry right after trst_n held and released: records", 1);
+    expect_writes("second entry right after trst_n held and released: records", 2);
     expect_count("second entry right after trst_n held and released: trst records", n_trst_written,
-                 before_trst + 1);
-    expect_count("second entry right after trst_n held and released: entries", n_limit_after_held,
-                 before_limit_held + 1);
+                 before_trst + 2);
+    expect_count("second entry right after trst_n held and released: entries", n_reentry_after_held,
+                 before_reentry_held + 1);
 
-    // The Limit is one cycle wide: with one edge between the edge that left
-    // TLR and the second pulse, the second entry is recorded.
+    // With one edge between the edge that left TLR and the second pulse,
+    // the second entry is recorded too.
     before_trst = n_trst_written;
-    before_limit_pulse = n_limit_after_pulse;
+    before_reentry_pulse = n_reentry_after_pulse;
     goto_run_idle();
     tck_cycle(1'b0);  // an edge sees Run-Test/Idle
     mark_writes();
@@ -1145,13 +1154,13 @@ module tb_evt_src;
     tck_cycle(1'b0);  // an edge without trst_n sees Run-Test/Idle
     trst_pulse();
     tck_cycle(1'b1);
-    expect_writes("second trst_n pulse one edge after the Limit: records at its edge", 2);
+    expect_writes("second trst_n pulse two edges after the first: records at its edge", 2);
     tms_bits(3, 1'b1);
-    expect_writes("second trst_n pulse one edge after the Limit: records", 2);
-    expect_count("second trst_n pulse one edge after the Limit: trst records", n_trst_written,
+    expect_writes("second trst_n pulse two edges after the first: records", 2);
+    expect_count("second trst_n pulse two edges after the first: trst records", n_trst_written,
                  before_trst + 2);
-    expect_count("second trst_n pulse one edge after the Limit: entries within the Limit",
-                 n_limit_after_pulse, before_limit_pulse);
+    expect_count("second trst_n pulse two edges after the first: entries right after a release",
+                 n_reentry_after_pulse, before_reentry_pulse);
 
     // TMS entry right after a trst_n pulse: the trst record's edge leaves
     // TLR, three TMS ones re-enter it, and the edge that sees it writes
@@ -1422,8 +1431,8 @@ module tb_evt_src;
       end else if (pick < 14) begin
         trst_held(1 + $urandom_range(MAX_HELD_EDGES - 1));
       end else if (pick < 17) begin
-        // A second assertion in the cycle after the next edge: within the
-        // Limit when that edge leaves TLR.
+        // A second assertion in the cycle after the next edge: an entry
+        // right after a release when that edge leaves TLR.
         trst_pulse();
         tck_cycle(1'($urandom_range(1)));
         trst_pulse();
@@ -1460,13 +1469,13 @@ module tb_evt_src;
              n_lost_rst_written, n_lost_old_rst_written, n_rst_report_cleared, n_old_report_kept);
     $display("COVER trst_no_entry=%0d trst_after_tlr_exit=%0d trst_held=%0d after_wr_rst=%0d",
              n_trst_no_entry, n_trst_after_tlr_exit, n_trst_held_written, n_entry_after_wr_rst);
-    $display("COVER limit_after_pulse=%0d limit_after_held=%0d", n_limit_after_pulse,
-             n_limit_after_held);
+    $display("COVER reentry_after_pulse=%0d reentry_after_held=%0d", n_reentry_after_pulse,
+             n_reentry_after_held);
     if (n_update_ir_written < 50 || n_tms_reset_written < 20 || n_trst_written < 20 ||
         n_dropped_full < 20 || n_lost_written < 10 || n_refused_reset < 5 ||
         n_long_ir_values < 10 || n_trst_no_entry < 20 || n_trst_held_written < 10 ||
-        n_entry_after_wr_rst < 2 || n_trst_after_tlr_exit < 5 || n_limit_after_pulse < 10 ||
-        n_limit_after_held < 10 || n_lost_rst_written < 10 || n_lost_old_rst_written < 1 ||
+        n_entry_after_wr_rst < 2 || n_trst_after_tlr_exit < 5 || n_reentry_after_pulse < 10 ||
+        n_reentry_after_held < 10 || n_lost_rst_written < 10 || n_lost_old_rst_written < 1 ||
         n_rst_report_cleared < 8 || n_old_report_kept < 1)
       fail("random stimulus did not reach every situation often enough");
     if (errors == 0) begin

@@ -116,6 +116,7 @@ not measured). No seed is marked xfail.
 |---|---|---|
 | UNUSEDPARAM | `rtl/vox_defs.vh` and every block's `rtl/<block>_defs.vh` | each includer uses only some of the shared constants |
 | SYNCASYNCNET | `rtl/vox_reset_sync.v` | a reset synchronizer's last stage is both chain data and a downstream asynchronous reset |
+| SYNCASYNCNET | `rtl/vox_scan.v` (`trst_n`) | trst_n resets the TAP asynchronously, and the event source samples its level at tck rising edges to tell whether the TAP stays in Test-Logic-Reset (with tck running trst_n has tms timing, which the SDC times) |
 | PINCONNECTEMPTY | `rtl/vox_fmon.v` (record FIFO, both bundles) | the FIFO's write-side reset output is not needed (no clk_ref flop takes it); neither bundle's source needs to know a word's fate |
 | PINCONNECTEMPTY | `rtl/vox_scan_cfg_ctrl.v`, `rtl/vox_xchk_cfg_ctrl.v`, `rtl/vox_fmon_cfg_ctrl.v`, `rtl/vox_lbist_cfg_ctrl.v` (config front end) | each block uses only the front-end outputs its field table needs (a block whose words all apply one edge after their handshake needs no word_valid or verdict) |
 | PINCONNECTEMPTY | `rtl/vox_lbist.v` (engine status, sequencer phase) | the sequencer never lets the engine stall and takes bad words as records; only the checker reads the phase flag |
@@ -476,10 +477,6 @@ A line each: what is missing or limited, and why.
 - Records that an rst_sys removes (words in the event FIFO, waiting guard
   slots, the output register) are not reported as lost: rst_sys resets the
   event path and the software that asserts it knows.
-- Event path, specification limit: trst_n asserted in the tck cycle right
-  after the first rising edge at which trst_n is high again gives no
-  TAP_RESET record, and no later record says so (`top-events` checks the
-  limit as stated). Closing it would take a synchronizer on trst_n.
 - A Test-Logic-Reset entry by TMS with a trst_n pulse before the edge that
   records it is reported with cause trst_n.
 - trst_n while tck runs: a trst_n edge inside the setup or hold window of a
