@@ -34,6 +34,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # 20 ps left it just below 20 ps in `make pnr-vox_xchk`); the sign-off check
 # is on the routed figures.
 export HOLD_SLACK_MARGIN = 25
+# Hold repair at the ports (inputs -min 0) needs more buffers than the
+# flow's default cap of 20 % of the instances (flow/hold_repair.tcl).
+export PRE_CTS_TCL = $(PROJECT_ROOT)/flow/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/flow/hold_repair.tcl
 
 # The requirements' clock period in ps; `make pnr` fails unless the SDC, as
 # the sign-off STA reads it, sets exactly this.
