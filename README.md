@@ -6,7 +6,7 @@ bound checkers, tests, SDC and flow settings, and is usable alone.
 
 | block | specification | what it is | state |
 |---|---|---|---|
-| `vox_scan` | `doc/spec.rst`, `doc/vox_scan.bsd` | IEEE 1149.1 TAP and boundary-scan register with a TCK stall guard | release 1.1 (see Release 1.1) |
+| `vox_scan` | `doc/spec.rst`, `doc/vox_scan.bsd` | IEEE 1149.1 TAP and boundary-scan register with a TCK stall guard | release 1.2 (see Release 1.2) |
 | `vox_fmon` | `doc/vox_fmon.rst` | clk_sys frequency and loss-of-clock monitor against a reference clock | release 1.0 (see Release 1.0 of vox_fmon) |
 | `vox_xchk` | `doc/vox_xchk.rst` | two-out-of-two cross-checker for redundant output channels | release 1.0 (see Release 1.0 of vox_xchk) |
 | `vox_lbist` | `doc/vox_lbist.rst` | power-on pin-loopback self-test sequencer that drives a 1149.1 target from clk_sys | spec, RTL, checkers, unit and top-level tests; coverage, formal, mutants and pnr not run yet |
@@ -123,7 +123,50 @@ not measured). No seed is marked xfail.
 | DECLFILENAME | `rtl/checkers/vox_*_cover.sv`, `rtl/checkers/vox_*_props_chk.sv` | one simulation-only file holds the cover or property module of every unit of a block |
 | UNUSEDSIGNAL, PROCASSINIT, SYNCASYNCNET | checker lint run only (`Makefile`) | checkers observe part of what they bind to, start their bookkeeping from a declared value and sample asynchronous resets on a clock |
 
+## Release 1.2 (vox_scan)
+
+Changes from 1.1:
+
+- A Test-Logic-Reset entry by trst_n in the tck cycle right after the first
+  rising edge at which trst_n is high again is recorded (TAP_RESET, cause
+  trst_n), like every other entry: the event source takes "the previous
+  edge left the TAP in reset" from trst_n's level at that edge, sampled like
+  tms, instead of from the flag of trst_n asserted since the edge before.
+  The specification's limit that accepted the loss is gone.
+- Every port has a minimum delay for hold: inputs may change at the clock
+  edge (`-min 0`), outputs hold for a 40 ps receiver hold time (an ASAP7
+  DFFHQNx1's, `-min -40`); the 20 % delays stay for setup. The layout
+  repairs hold at every port path (744 hold buffers in clock-tree
+  synthesis, with the repair's buffer cap raised from 20 % to 50 % of the
+  instances: `flow/hold_repair.tcl`).
+- The sign-off STA and every flow stage time paths through asynchronous set
+  and clear arcs (OpenSTA's `sta_preset_clear_arcs_enabled`, off by default,
+  which left them neither timed nor reported): trst_n through the TAP, IR,
+  trst-flag and tdo flops into the event FIFO's storage, Gray pointer and
+  lost flags, to tdo and tdo_oe, and through the EXTEST latch to the pad mux
+  and the clk_sys synchronizers. Those into clk_sys are bound to one clk_sys
+  period from trst_n's arrival (an exception with its reason in the SDC);
+  `make pnr-vox_scan` reports trst_n's own worst setup and hold slack and
+  the data endpoints its timed paths reach.
+
+Each check below was run on the 1.2 RTL at the default parameters (and,
+where named, at the second parameter set of `tests/top/params.mk`).
+
+| check | make target | what it ran | measured |
+|---|---|---|---|
+| lint, elab | `lint-vox_scan`, `elab-vox_scan` | Verilator, slang, Verible; Yosys elaboration | clean |
+| tests | `test-vox_scan` | the 1.1 unit and top-level tests; `unit-evt_src` and `top-events` (both sets) expect the record, and `top-events` runs the sequence that lost it (fails on the 1.1 RTL) | all pass |
+| coverage | `coverage-vox_scan` | as for 1.1 | lines 410/410 (100 %), branches 226/226 (100 %), per file and overall, target 90 %; 90 of 90 cover points hit |
+| formal | `formal-vox_scan` | the 36 tasks of 1.1 (no task covers evt_src) | all PASS |
+| mutants | `mutants-vox_scan` | the 30 rows of 1.1 (no row is on a changed line) | 29 killed, 1 proved equivalent by eqy (c13), 0 waived |
+| layout | `pnr-vox_scan` | stock ORFS through finish on ASAP7 at WC and BC with the minimum port delays and set/clear arcs timed, sign-off STA on the routed netlist and SPEF | routed WNS WC 1074.9 / BC 1269.7 ps, WHS WC 81.2 / BC 22.1 ps; trst_n setup WC 944.1 / BC 1485.7, hold WC 143.3 / BC 41.7 ps, 223 data endpoints; 0 DRC, 0 antenna, 0 of 3668 nets unrouted, 22 of 22 synchronizer flops intact (see Synthesis and layout) |
+| netlist simulation | `pnr-vox_scan` | ports-only testbench in Icarus on the ASAP7 cell models, on the synthesized and on the routed netlist | pass on both netlists: stall trip and release with 7 of 7 records, trip at threshold + 1.88; from X, every control output known after reset (5 of 5 records) |
+
 ## Release 1.1 (vox_scan)
+
+Kept as it was measured (the table below); its layout was constrained with
+20 % port delays as the minimum too, and did not time set/clear arcs.
+
 
 Changes from 1.0 (vox_scan's ports and behaviour are unchanged but for the
 lost rule):
@@ -154,7 +197,7 @@ reset safe set).
 | coverage | `coverage-vox_scan` | all unit tests and the default-set top-level tests (seed 1, soak shortened), Verilator line and branch counters; 2 exclusions with reasons (`tests/coverage_exclusions_vox_scan.txt`) | lines 410/410 (100 %), branches 226/226 (100 %), per file and overall, target 90 %; 90 of 90 test-plan cover points hit |
 | formal | `formal-vox_scan` | 36 SymbiYosys tasks over 7 units (abc pdr or smtbmc k-induction, none bounded-only), table in the specification's section "Formal proofs"; the stall bounds at 8..12 (pdr, no helper invariants), 64, 800,000 and any legal threshold (k-induction, depth 6) | all PASS |
 | mutants | `mutants-vox_scan` | the 30 rows of 1.0 (`tests/mutants/vox_scan.tsv`), following their lines; 7 rows whose lines the common units replaced drawn again from the unit that now holds them (the table's header lists them) | 29 killed, 1 proved equivalent by eqy (c13: the TAP controller's unreachable `default` arm), 0 waived |
-| layout | `pnr-vox_scan` | stock ORFS through finish on ASAP7 at WC and BC, sign-off STA on the routed netlist and SPEF | routed WNS WC 1196.0 / BC 1304.0 ps, WHS WC 81.7 / BC 22.8 ps; 0 DRC, 0 antenna, 0 of 3173 nets unrouted, 22 of 22 synchronizer flops intact (see Synthesis and layout) |
+| layout | `pnr-vox_scan` | stock ORFS through finish on ASAP7 at WC and BC, sign-off STA on the routed netlist and SPEF | routed WNS WC 1196.0 / BC 1304.0 ps, WHS WC 81.7 / BC 22.8 ps; 0 DRC, 0 antenna, 0 of 3173 nets unrouted, 22 of 22 synchronizer flops intact |
 | netlist simulation | `pnr-vox_scan` | ports-only testbench in Icarus on the ASAP7 cell models, on the synthesized and on the routed netlist | pass on both netlists: stall trip and release with 7 of 7 records, trip at threshold + 1.88; from X, every control output known after reset (5 of 5 records) |
 
 ## Release 1.0 (vox_scan)
@@ -185,6 +228,7 @@ Each figure is printed by the named make target (the `FIGURE` lines of
 | config words accepted a cycle when no record waits | 1 | 1.000 | `unit-cfg_ctrl`, `top-config`, `unit-vox_cfg_front` |
 | event records a cycle, sink always ready | 1 | 1.000 | `unit-evt_arb`, `top-events`, `unit-vox_evt_arb` |
 | TCK events refused during the event FIFO's write-side reset and reported by lost | all | 5 of 5 a seed | `top-events-reset`, `top-events-reset-p2` |
+| Test-Logic-Reset entries by trst_n recorded, one in the tck cycle after the TAP left reset included | all (no silent loss) | all, TAP_RESET cause trst_n, lost 0 | `top-events`, `top-events-p2`, `unit-evt_src` |
 | shadow, active, STATUS and count readback against the model | equal | 0 mismatches | `top-config`, `top-config-p2` |
 | OpenOCD: TAPs found, IR length, IDCODE | 1, 5, 0x1b5ca0c3 | 1, 5, 0x1b5ca0c3 | `top-openocd` |
 | OpenOCD at the second set | 1, 8, 0x2e7f3a95 | 1, 8, 0x2e7f3a95 | `top-openocd-p2` |
@@ -202,33 +246,44 @@ budget).
 front end, `-noabc`), then OpenSTA on the routed netlist with extracted
 parasitics at WC and BC, each corner timed both in the flow's two-corner
 session and alone with its own libraries (the worse is shown); clk_sys
-2500 ps, tck 20000 ps, 20 % port delays, 100 ps setup and 30 ps hold
-uncertainty, buffer-driven inputs, 3 fF output loads. Synchronizers keep
-their hierarchy through synthesis (`flow/keep_hierarchy_synth.tcl`) and
-nothing is retimed; their chains are not dont_touch, so hold repair may
-buffer a stage-to-stage net, and the layout check traces every elaborated
-chain flop to a routed flop fed by its previous stage through buffers only.
-Hold is repaired with a 25 ps margin (`HOLD_SLACK_MARGIN`), so that the
-routed BC hold meets 20 ps (with a 20 ps margin it reached 18.3 ps: routing
-after repair takes about 2 ps). Worst slack in ps:
+2500 ps, tck 20000 ps, 100 ps setup and 30 ps hold uncertainty,
+buffer-driven inputs, 3 fF output loads. Port delays: 20 % of the period
+for setup; for hold, inputs may change at the edge (`-min 0`) and outputs
+hold for a 40 ps receiver hold time (`-min -40`). Paths through
+asynchronous set and clear arcs are timed in the sign-off STA and in every
+flow stage (`flow/platform_hook.tcl`). Synchronizers keep their hierarchy
+through synthesis (`flow/keep_hierarchy_synth.tcl`) and nothing is retimed;
+their chains are not dont_touch, so hold repair may buffer a stage-to-stage
+net, and the layout check traces every elaborated chain flop to a routed
+flop fed by its previous stage through buffers only. Hold is repaired with
+a 25 ps margin (`HOLD_SLACK_MARGIN`), so that the routed BC hold meets
+20 ps (routing after repair takes about 2 ps); the repair may add buffers
+up to 50 % of the instances (`flow/hold_repair.tcl`): at the flow's 20 %
+it stopped with 631 buffers and 18.7 ps short, as every port path needs its
+own hold delay. Worst slack in ps (the tck setup figure is trst_n, changing
+at most 4000 ps after a falling edge, to tdo_oe through the tdo_oe flop's
+clear, sampled 4000 ps before the next rising edge):
 
-| corner | clk_sys setup | clk_sys hold | tck setup | tck hold | tck to clk_sys | clk_sys to tck |
-|---|---|---|---|---|---|---|
-| WC (slow) | 1196.0 | 81.7 | 5607.2 | 85.8 | 1479.7 | 1831.6 |
-| BC (fast) | 1304.0 | 24.8 | 5751.5 | 22.8 | 1738.3 | 1921.3 |
+| corner | clk_sys setup | clk_sys hold | tck setup | tck hold | tck to clk_sys | clk_sys to tck | trst_n setup | trst_n hold |
+|---|---|---|---|---|---|---|---|---|
+| WC (slow) | 1123.3 | 81.2 | 1074.9 | 86.4 | 944.1 | 1756.8 | 944.1 | 143.3 |
+| BC (fast) | 1269.7 | 22.1 | 1485.7 | 22.9 | 1487.3 | 1884.0 | 1485.7 | 41.7 |
 
 | layout figure | value |
 |---|---|
-| cells after synthesis / area | 2614 / 377.6 um^2 |
-| instances after finish (no fill) / area / utilization | 3393 / 428.1 um^2 / 45.8 % |
+| cells after synthesis / area | 2623 / 379.8 um^2 |
+| hold buffers inserted in clock-tree synthesis | 744 (430 endpoints with a hold violation before repair) |
+| instances after finish (no fill) / area / utilization | 3887 / 465.9 um^2 / 49.6 % |
 | detailed-route DRC, antenna violations | 0, 0 |
-| unrouted signal nets | 0 of 3173 |
+| unrouted signal nets | 0 of 3668 |
+| data endpoints of trst_n's timed paths (setup / hold) | 223 / 188, among them the event FIFO's storage, write Gray pointer and the event source's lost flags |
 | synchronizer flops elaborated / intact in the routed netlist (hold buffers inside chains) | 22 / 22 (23) |
-| flow wall time | 1510 s (2 threads, loaded machine) |
+| flow wall time | 1256 s (2 threads, loaded machine) |
 
 `make synth-timing` (unplaced netlist, ideal clocks, before hold repair)
-meets every figure but BC tck hold, -0.6 ps (the `tck_activity` toggle's own
-Q to D); the routed figures above settle it.
+fails hold at the ports (WC -51.1, BC -53.1 ps clk_sys, as an input may
+change at the edge) and BC tck hold by 1.2 ps (the `tck_activity` toggle's
+own Q to D); the routed figures above settle both.
 
 ## vox_fmon
 
@@ -268,8 +323,8 @@ seeds a test):
 | coverage | `coverage-vox_fmon` | every unit test and every top-level scenario (first seed); 3 exclusions with reasons (`tests/coverage_exclusions_vox_fmon.txt`) | lines 402/402 (100 %), branches 187/187 (100 %), per file and overall, target 90 %; 41 of 41 cover points hit |
 | formal | `formal-vox_fmon` | 6 SymbiYosys tasks: the verdict unit from rst_ref (fault lowered only by an accepted CLEAR after a judged in-range window; a count judged only complete, current and chained; LOSS within W + RESP_TIMEOUT + 4 of the last count), from any state (an upset state code sets fault), covers; the bundle handshake with both clocks and both resets free (from one edge, and from four), covers; the same properties as SVA in `rtl/checkers/vox_fmon_props_chk.sv` | all PASS (abc pdr, complete proofs) |
 | mutants | `mutants-vox_fmon` | 30 deliberate one-line RTL faults (`tests/mutants/vox_fmon.tsv`), drawn once by `tests/mutants/draw_lines.sh vox_fmon` | 29 killed, 1 waived (c13: the reset value of `resync_inflight_reg`, masked by `resync_pending_reg` until the resync sets it in both versions; equivalent by reasoning, not proved) |
-| layout | `pnr-vox_fmon` | stock ORFS through finish on ASAP7 at WC and BC, clk_sys 2500 ps and clk_ref 10000 ps, 20 % port delays | pass: routed WNS WC 1020.4 (clk_sys) / 7206.1 (clk_ref), BC 1472.0 / 7573.5 ps; WHS WC 79.9 / 81.5, BC 24.0 / 24.5 ps; crossings WC 2186.5 and 1608.0 ps; 0 DRC, 0 antenna, 0 of 5182 nets unrouted; 80 of 80 synchronizer flops intact; 4996 cells after synthesis (702.4 um^2), 5572 instances after finish (744.2 um^2, 42.8 %); flow 2387 s (2 threads, loaded machine) |
-| netlist simulation | `pnr-vox_fmon` | `tests/netlist/fmon_netlist_tb.sv` in Icarus on the synthesized and routed netlist, from X | pass on both netlists: LOSS sets fault 166.0 clk_ref cycles after the last clk_sys edge (target <= 270), 6 of 6 records; from X, every control output known after reset, a RESTART refused in the write-side reset reported by lost (3 of 3 records) |
+| layout | `pnr-vox_fmon` | stock ORFS through finish on ASAP7 at WC and BC, clk_sys 2500 ps and clk_ref 10000 ps, 20 % port delays for setup, `-min 0` at inputs and `-min -40` (a 40 ps receiver hold) at outputs, set/clear arcs timed; run again on the 1.0 RTL with those constraints | pass: routed WNS WC 1024.0 (clk_sys) / 6945.3 (clk_ref), BC 1474.3 / 7458.5 ps; WHS WC 79.9 / 81.4, BC 23.7 / 24.8 ps; crossings WC 2076.8 and 1504.8 ps; 0 DRC, 0 antenna, 0 of 5571 nets unrouted; 80 of 80 synchronizer flops intact; 4996 cells after synthesis (702.4 um^2), 705 hold buffers in clock-tree synthesis, 5961 instances after finish (772.6 um^2, 44.4 %); flow 1558 s (2 threads, loaded machine). The first layout (20 % port delays as the minimum too, arcs not timed): WNS WC 1020.4 / BC 1472.0, WHS BC 24.0 ps |
+| netlist simulation | `pnr-vox_fmon` | `tests/netlist/fmon_netlist_tb.sv` in Icarus on the synthesized and routed netlist, from X | pass on both netlists of both layouts: LOSS sets fault 166.0 clk_ref cycles after the last clk_sys edge (target <= 270), 6 of 6 records; from X, every control output known after reset, a RESTART refused in the write-side reset reported by lost (3 of 3 records) |
 
 ## vox_xchk
 
@@ -309,8 +364,8 @@ SKEW at unit level):
 | coverage | `coverage-vox_xchk` | every unit test and every top-level scenario and set (first seed); 3 exclusions with reasons (`tests/coverage_exclusions_vox_xchk.txt`) | lines 358/358 (100 %), branches 161/161 (100 %), per file and overall, target 90 %; 45 of 45 cover points hit |
 | formal | `formal-vox_xchk` | 9 SymbiYosys tasks: compare at 1 and 3 pins (follows B only after an agreeing valid compare), bucket (step, floor, saturation, exact latch, sticky fault), self-test at 1 and 3 pins (judges the injected pin only, at least 7 edges between injections), the checking core at 2 pins SKEW 2 and 1 pin SKEW 0 (outputs safe from the latching edge until rst_sys), cfg_ctrl at 16 and 20 pins (refused COMMIT changes nothing); the same properties as SVA in `rtl/checkers/vox_xchk_props_chk.sv` | all PASS (9 tasks, complete proofs) |
 | mutants | `mutants-vox_xchk` | 30 deliberate one-line RTL faults (`tests/mutants/vox_xchk.tsv`), drawn once by `tests/mutants/draw_lines.sh vox_xchk` (15 control, 15 datapath, a share per unit) | 30 killed, 0 equivalent, 0 waived |
-| layout | `pnr-vox_xchk` | stock ORFS through finish on ASAP7 at WC and BC, clk_sys 2500 ps, 20 % port delays | pass: routed WNS WC 1016.1 / BC 1464.8 ps, WHS WC 78.4 / BC 24.3 ps; 0 DRC, 0 antenna, 0 of 3787 nets unrouted; 3815 cells after synthesis (527.1 um^2), `vox_xchk_pin_compare` kept; flow 2186 s (2 threads, loaded machine) |
-| netlist simulation | `pnr-vox_xchk` | `tests/netlist/xchk_netlist_tb.sv` in Icarus on the synthesized and routed netlist, from X | pass on both netlists: the fault latches 8 compare edges after the first disagreement (ceil(L/W) = 8), 7 of 7 records; from X, every control output known after reset (2 of 2 records) |
+| layout | `pnr-vox_xchk` | stock ORFS through finish on ASAP7 at WC and BC, clk_sys 2500 ps, 20 % port delays for setup, `-min 0` at inputs and `-min -40` (a 40 ps receiver hold) at outputs, set/clear arcs timed; run again on the 1.0 RTL with those constraints | pass: routed WNS WC 1014.0 / BC 1463.5 ps, WHS WC 75.4 / BC 23.9 ps; 0 DRC, 0 antenna, 0 of 4773 nets unrouted; 3815 cells after synthesis (527.1 um^2), `vox_xchk_pin_compare` kept, 1020 hold buffers in clock-tree synthesis (buffer cap 50 %, `flow/hold_repair.tcl`: at the flow's 20 % the repair stopped 30.4 ps short), 5033 instances after finish (608.3 um^2, 46.4 %); flow 1573 s (2 threads, loaded machine). The first layout (20 % port delays as the minimum too): WNS WC 1016.1 / BC 1464.8, WHS BC 24.3 ps |
+| netlist simulation | `pnr-vox_xchk` | `tests/netlist/xchk_netlist_tb.sv` in Icarus on the synthesized and routed netlist, from X | pass on both netlists of both layouts: the fault latches 8 compare edges after the first disagreement (ceil(L/W) = 8), 7 of 7 records; from X, every control output known after reset (2 of 2 records) |
 
 ## vox_jtag_master (common engine)
 
@@ -462,9 +517,17 @@ A line each: what is missing or limited, and why.
 
 ### vox_scan
 
-- `make synth-timing` fails on BC tck hold by 0.6 ps before clock-tree
-  synthesis (the `tck_activity` toggle's own Q to D, ideal clocks, 30 ps
-  hold uncertainty); the routed figures of `make pnr-vox_scan` meet it.
+- `make synth-timing` fails hold before clock-tree synthesis and hold
+  repair: at the ports (WC -51.1, BC -53.1 ps; an input may change at the
+  clock edge) and BC tck hold by 1.2 ps (the `tck_activity` toggle's own Q
+  to D, ideal clocks, 30 ps hold uncertainty); the routed figures of
+  `make pnr-vox_scan` meet them. vox_fmon's synth-timing fails the same way
+  at its ports (WC -51.1, BC -42.4 ps); its layout meets them.
+- Hold at the ports costs 744 hold buffers (about a fifth of the routed
+  instances), since `-min 0` assumes a neighbour that may change its output
+  at the clock edge; an integrator who knows the neighbour's minimum (the
+  same clock tree's insertion delay and a flop's clock-to-Q) can set it and
+  save most of them.
 - The 20 ps routed hold target is met by repairing to a 25 ps margin; no
   check fails below 20 ps (the figure is printed, the check is that hold is
   not negative).
@@ -479,6 +542,9 @@ A line each: what is missing or limited, and why.
   event path and the software that asserts it knows.
 - A Test-Logic-Reset entry by TMS with a trst_n pulse before the edge that
   records it is reported with cause trst_n.
+- `top-events`' sequence of a trst_n entry right after the TAP left reset
+  checks that the pins are with the core, but the IR holds IDCODE
+  throughout it, so the pins are never test-owned there.
 - trst_n while tck runs: a trst_n edge inside the setup or hold window of a
   tck rising edge can corrupt the kind, lost bit or value of the one TCK
   word written at that edge. Only the TCK-side fields cross, so the record
@@ -662,6 +728,12 @@ A line each: what is missing or limited, and why.
 - Any frame that is not taken clears the "last frame taken" flag, so a
   pending read can then no longer be acknowledged and is returned again by
   the next read (no word is lost; the specification says so).
+- FRAME_TIMEOUT 1 to 3 can still be written at run time by a WRITE_REG and
+  then times out every WRITE_REG until rst_sys; only the specification and
+  RESET_TIMEOUT's elaboration check guard it.
+- A TIMEOUT record whose opcode byte completes at the edge before the
+  time-out edge shows bits 8 with opcode field 0; the specification says 0
+  only below 8 bits (seen in a scratch simulation, not in the suite).
 - miso_oe is a gate (its flop and not cs_n), timed only by the SDC's port
   delays. A cs_n already low when rst_sys ends opens no frame and is not
   timed out. The counters are 8 bits and saturate.
