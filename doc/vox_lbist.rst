@@ -183,7 +183,10 @@ clk_sys cycles (H the effective half-period). "At edge n" is as in
 ``doc/vox_jtag_master.rst``. The *start edge* of a run is the edge that
 applies an accepted START word (``command_en``), or the first edge that
 samples rst_sys low after an rst_sys with ``AUTO_START`` = 1. A run *ends*
-at the edge that raises ``lbist_done``.
+at the edge that raises ``lbist_done``, its *done edge* (the run's last
+edge). A run is *in progress* at the edges after its start edge and before
+its done edge; ``lbist_busy`` rises at the start edge and falls at the done
+edge.
 
 Program
 =======
@@ -216,7 +219,8 @@ PATTERNS    for s = 1 .. P: TMS 4 periods 1,1,0,0       scan s judges pattern s 
             (Update-xR, Select-DR, Capture-DR,
             Shift-DR); SHIFT L cap (pattern s; the
             safe vector for s = P)
-END         MOVE Test-Logic-Reset (five TMS = 1)        -
+END         MOVE Test-Logic-Reset (five TMS = 1);       -
+            after a stop TRST N = 1 first (below)
 GIVE        wait: engine idle, tracker in Test-Logic-   -
             Reset, every TDO word taken; the selector
             hands the TAP back
@@ -242,13 +246,36 @@ GIVE        wait: engine idle, tracker in Test-Logic-   -
   before the EXTEST update). Under EXTEST every command and data word is
   offered in the cycle after the previous one is taken, so TCK never stops
   there (`Guard`_).
-* Fails stop the program at the failing phase: a failed check in INTEGRITY
-  or EXTEST_IR sends the next command as END's MOVE Test-Logic-Reset. Pin
-  fails never stop it: every pattern runs, for diagnosis.
-* ABORT and a guard trip act at the next command word: the sequencer
-  finishes the data words of a SHIFT already issued (so the engine never
-  stalls under EXTEST) and then issues END. An ABORT during TAKE makes
-  END the first command; one during END or GIVE only sets the cause.
+* A *stop* is a latched cause other than PINS (a failed chain check, a
+  guard trip, ABORT). Fails stop the program at the failing phase (INTEGRITY,
+  PRELOAD or EXTEST_IR). Pin fails never stop it: every pattern runs, for
+  diagnosis.
+* A stop acts at the next command word: the sequencer finishes the data
+  words of a SHIFT already issued (that scan is judged as usual) and then
+  issues END. A word already offered on s_cmd is never withdrawn, so a stop
+  latched while a command word waits for the engine lets that word go; the
+  next one is END's. An ABORT during TAKE makes END's two words the first
+  commands; one during END or GIVE only sets the cause.
+* After a stop END starts with TRST N = 1, which takes the target's TAP to
+  Test-Logic-Reset from any state without passing Update-DR or Update-IR
+  (vox_scan's trst_n also clears its update latches); the MOVE follows.
+  Every TMS path from Shift-xR to Test-Logic-Reset passes Update-xR, and a
+  stop can come right after a word that leaves the TAP in Shift-xR with
+  captured bits in the register: a PATTERNS TMS word (under EXTEST the
+  Update-DR would drive the captured core values, shifted one cell, on the
+  pins, those outside the drive mask too), PRELOAD's MOVE Shift-DR (the same
+  into the update latches), any MOVE Shift-IR (a shifted Capture-IR word
+  loaded as the instruction). From Exit1-IR after EXTEST_IR's SHIFT the
+  Update-IR would load EXTEST. With the TRST, pins under EXTEST go from the
+  last vector applied, which respects the drive mask, straight to the core
+  at the TRST's start edge. Two stops need no TRST: once RESET's TRST is issued it
+  stands for END's (END is the MOVE alone), and after the final scan's SHIFT
+  word END is the MOVE alone (its Update-DR applies the safe vector).
+* TRST rather than a scan of the safe vector before END: one word covers
+  every state above (IR and DR, before and under EXTEST), it lasts one
+  period where a scan lasts L, and it keeps TCK running under EXTEST. It
+  relies on the target's trst_n, which `Ports`_ requires; a target without
+  one reaches Test-Logic-Reset through the MOVE, which passes Update-xR.
 
 Patterns
 ========
@@ -358,10 +385,12 @@ code      name        set by
 3         BYPASS      the BYPASS word differs from 8'h4A
 4         PINS        any pin ``fail`` at the end of a run with no other cause
 5         GUARD       the target's guard tripped during the run: the synchronized
-                      ``tgt_guard_tripped`` high from the first INTEGRITY command
-                      on, or a Capture-IR word with bit ``IR_GUARD_BIT`` set (and
-                      bits [1:0] = 01)
-6         ABORT       an accepted ABORT word
+                      ``tgt_guard_tripped`` high at an edge of the guard watch
+                      (below), or a Capture-IR word with bit ``IR_GUARD_BIT`` set
+                      (and bits [1:0] = 01)
+6         ABORT       an accepted ABORT word: one applied while a run is in
+                      progress (`Timing convention`_); one at the done edge is
+                      refused (code 7) and changes no result
 ========  ==========  ==========================================================
 
 The first of causes 1, 2, 3, 5, 6 in time (TDO words in stream order, one
@@ -370,10 +399,30 @@ edge) is latched; later ones are not reported. PINS is the cause only when
 none of those was latched. ``lbist_pass`` = done and cause NONE.
 
 How the block learns of a guard trip: ``tgt_guard_tripped`` through a
-``vox_sync_bit`` (2 flops), watched from the first INTEGRITY command word on
-(the RESET phase's TRST releases a trip left from before the run: vox_scan
-releases on Test-Logic-Reset within a few cycles, long before INTEGRITY);
-and the Capture-IR guard bit, which also works with the level tied 0.
+``vox_sync_bit`` (2 flops), and the Capture-IR guard bit, which also works
+with the level tied 0. The level counts at the edges of the *guard watch*:
+from the second edge after the rise at which the engine's tracker first
+leaves Test-Logic-Reset in the run (the first period of INTEGRITY's MOVE
+Shift-IR, to Run-Test/Idle) through the edge that drops the TAP request
+(DRAIN to GIVE). The sequencer loads its watch flop at the edge after that
+rise; the checker uses it from the next.
+
+* The watch follows the engine's tracker, not the program steps: the engine
+  takes words ahead of their periods, so the sequencer is past RESET's MOVE
+  while up to six periods of the TRST and the MOVE remain.
+* A trip left from before the run is no longer seen then. RESET's TRST
+  starts at edge t and puts vox_scan's TAP in Test-Logic-Reset at once;
+  vox_scan drops ``guard_tripped`` at about t + 3 and the synchronizer shows
+  it low from about t + 6. The watch starts at t + 13H + 2 (TRST one period,
+  the MOVE five, half a period to the rise, no stop between them): 48 edges
+  later or more. A target without trst_n reaches Test-Logic-Reset at the
+  MOVE's fifth rise at the latest, 2H + 2 >= 10 edges before the watch.
+* A trip during the test is still caught: vox_scan trips only while EXTEST
+  owns its pins (PATTERNS, and END up to Test-Logic-Reset), all within the
+  watch, which covers INTEGRITY to DRAIN; the Capture-IR words of
+  INTEGRITY, PRELOAD and EXTEST_IR show a trip as well.
+* A stop before INTEGRITY's first period (ABORT in TAKE or RESET) leaves
+  the tracker in Test-Logic-Reset: no watch in that run.
 
 Results
 =======
@@ -418,8 +467,9 @@ index              field                                     value bits   rule
 0x1A               RESULT (read only): [3:0] cause,          [13:0]       READ only
                    [13:4] first failing pattern
 0x1B               failing pin count (read only)             [8:0]        READ only
-0x1C               run cycles (read only): clk_sys edges     [19:0]       READ only
-                   from the start edge to done, saturating
+0x1C               run cycles (read only): the number of     [19:0]       READ only
+                   the done edge minus that of the start
+                   edge, saturating at 2^20 - 1
 0x1D, 0x1E         captured IDCODE [15:0], [31:16] (ro)      [15:0]       READ only
 0x1F               first Capture-IR word (read only)         IR_LEN bits  READ only
 0x20 + 2b + h      kinds of pins 16b+8h .. 16b+8h+7 (ro):    [15:0]       READ only;
@@ -427,8 +477,9 @@ index              field                                     value bits   rule
 0x40, 0x41         COMMIT, DISCARD                           0            common
 0x42               START                                     0            refused while busy
                                                                           or sending (code 6)
-0x43               ABORT                                     0            refused while not
-                                                                          running (code 7)
+0x43               ABORT                                     0            refused while no
+                                                                          run is in progress
+                                                                          (code 7)
 0x80 + field       READ of the active value / read-only      0            any field above
 0xC0 + field       READ of the shadow value                  0            0x00 .. 0x12
 =================  ========================================  ===========  ===================
@@ -436,8 +487,14 @@ index              field                                     value bits   rule
 * A COMMIT while a run is in progress (``lbist_busy``) is refused with code
   4 (locked): the active set is constant during a run.
 * STATUS: [0] busy, [1] done, [2] pass, [3] the selector owns the target
-  (not EXT), [4] poisoned, [5] records of the last run still being sent,
-  [19:6] 0.
+  (not EXT), [4] poisoned, [5] the record unit holds a record that the
+  arbiter has not yet taken, or has some still to form (START after a start
+  edge, PIN_FAIL and SUMMARY after a run), [19:6] 0. START's code 6 refers
+  to this bit.
+* ABORT is applied only while a run is in progress: one whose apply edge
+  is a run's done edge arrives after the run and is refused with code 7,
+  as while idle; the run's cause, SUMMARY, RESULT and ``lbist_pass`` stay
+  those the run ended with.
 * Read-only results (RESULT, counts, IDCODE, Capture-IR, kinds) hold the
   last run's values until the next start edge clears them (cause NONE, first
   failing pattern 1023, counts 0, kinds 0, IDCODE and Capture-IR 0); after
@@ -661,8 +718,8 @@ seq        in start_cmd, pattern_set, drive_mask, tdi_pattern; out tdi_number (t
            number of the next scan); in stop, integrity_judged, ext_ir_judged, check_idle
            (checker); out own_req, in granted, released (selector); engine s_cmd
            valid/ready/data, in eng_idle, eng_tap_state; out busy, done, run_start (strobe,
-           the start edge), start_src, run_end (strobe, the edge that raises done),
-           watch_guard, in_patterns, run_cycles
+           the start edge), start_src, run_end (strobe, the done edge), watch_guard
+           (the guard watch, a flop), in_patterns, run_cycles
 pattern    in pattern_set, number; out pattern[N_BIDIR] (combinational)
 check      in run_start, tdo_valid, tdo_data (the engine's m_tdo, always ready),
            drive_mask, judge_pattern; out judge_number; in guard_level, watch_guard,
@@ -674,9 +731,9 @@ tap_sel    in own_req; out granted (OWNED), released (EXT), not_ext (``ignore``)
            tgt_tdo_oe in; instances vox_clk_mux and the ext_trst_n vox_sync_bit
 rec        in run_start, start_src, run_end, cause, first_fail, fail_count, kinds; out
            sending (walking the pins or a record waiting), m_rec valid/ready/data
-cfg_ctrl   s_cfg; in busy, done, pass, not_ext, sending and the results; out drive_mask,
-           half, sample_dly, pattern_set (active set), start_cmd, abort_cmd (strobes of
-           accepted commands); m_rec (config records)
+cfg_ctrl   s_cfg; in busy, run_end (ABORT refused at the done edge), done, pass, not_ext,
+           sending and the results; out drive_mask, half, sample_dly, pattern_set (active
+           set), start_cmd, abort_cmd (strobes of accepted commands); m_rec (config records)
 =========  ====================================================================================
 
 Checker pipeline: a TDO word is registered at the edge after it is offered
@@ -708,11 +765,20 @@ this page; a model of the program, the patterns and the judge):
 * Chain integrity: a target model with a wrong IDCODE, a Capture-IR of 00 or
   11, a BYPASS of two bits or zero, TDO stuck 0/1: the cause, the program
   stops after the phase (no EXTEST update), SUMMARY and READs.
-* Guard: ``tgt_guard_tripped`` raised during PATTERNS, and a Capture-IR
-  guard bit: cause GUARD, END issued at the next command word.
+* Guard: ``tgt_guard_tripped`` raised during INTEGRITY or PATTERNS, and a
+  Capture-IR guard bit: cause GUARD, END issued at the next command word. A
+  level left from before the run that falls at or after the start of RESET's
+  TRST: no GUARD (a passing run passes).
+* Stops: a stop at every command word and in both waits gives END with its
+  TRST first (none after RESET's TRST or the final scan's SHIFT word); a
+  stop (ABORT or a guard level) at any edge from the offer of a PATTERNS
+  TMS word to the take of its SHIFT never moves a pin outside the drive
+  mask; a failed Capture-IR 4 loads no EXTEST.
 * ABORT during each phase: cause ABORT, TLR reached, hand-back; ABORT while
-  idle refused (7); START while busy refused (6); COMMIT while busy refused
-  (4); the common config checks (bad index, value, below minimum, poison).
+  idle refused (7); ABORT at the done edge refused (7) with the run's cause,
+  SUMMARY, RESULT and ``lbist_pass`` unchanged, at the edge before it
+  accepted; START while busy refused (6); COMMIT while busy refused (4); the
+  common config checks (bad index, value, below minimum, poison).
 * Results: every READ field after pass and fail runs; records in order
   (START, PIN_FAILs by pin, SUMMARY) under m_evt back-pressure; results
   cleared at the next start.
@@ -739,13 +805,18 @@ Bound checkers (``rtl/vox_lbist_checkers.f``, with the engine's, the config
 front end's and the arbiter's own):
 
 * ``vox_lbist_chk`` (top): ``lbist_pass`` implies ``lbist_done``;
+  ``lbist_pass`` equals ``lbist_done`` and the checker's cause NONE;
   ``ext_tdo_oe`` low while the selector is not EXT; m_evt holds until ready;
   the engine's TCK low for at most 3H cycles at a time while the sequencer
   is in PATTERNS.
 * ``vox_lbist_seq_chk``: s_cmd valid held until ready with data stable; the
   give request drops only with the engine idle, the checker idle and the
   tracker in Test-Logic-Reset; busy and done never both; a start only from
-  idle; the TAP requested only during a run.
+  idle; the TAP requested only during a run; a MOVE Test-Logic-Reset taken
+  only right after a TRST, a MOVE Test-Logic-Reset or the final scan's
+  SHIFT (so a stop never walks from Shift-xR through Update-xR); the guard
+  watch only after the tracker left Test-Logic-Reset in the run, and always
+  in PATTERNS.
 * ``vox_lbist_tap_sel_chk``: trst_sel changes only while both trst_n are
   high; owned changes only while the clock switch reports the engine's TCK
   and that TCK is low; the clock select changes only after the last switch
@@ -757,7 +828,8 @@ front end's and the arbiter's own):
   exactly when its flag is set.
 * ``vox_lbist_cfg_ctrl_chk``: the active set changes only in a commit cycle
   and never while busy; START/ABORT strobes only for accepted commands and
-  START never while busy; the active settings legal.
+  START never while busy; ABORT only while busy and not at the done edge;
+  the active settings legal.
 * ``vox_lbist_rec_chk``: the record stream rule; START never overwrites a
   waiting record; lost 0 and only types 1, 2, 4.
 * ``vox_clk_mux_chk``: both effective enables never high (at every change
