@@ -175,6 +175,7 @@ module vox_lbist #(
       .s_cfg_ready(s_cfg_ready),
       .s_cfg_data (s_cfg_data),
       .busy       (lbist_busy),
+      .run_end    (run_end),
       .done       (lbist_done),
       .pass       (lbist_pass),
       .not_ext    (not_ext),

@@ -18,6 +18,7 @@ module vox_lbist_cfg_ctrl #(
     input  wire [         31:0] s_cfg_data,
     // Run state and results
     input  wire                 busy,
+    input  wire                 run_end,
     input  wire                 done,
     input  wire                 pass,
     input  wire                 not_ext,
@@ -184,7 +185,9 @@ module vox_lbist_cfg_ctrl #(
       ((field_is_dly || field_is_patset) && value_is_zero);
 
   // Refusals from flops only: COMMIT during a run, START during a run or
-  // while the last run's records are sent, ABORT with no run.
+  // while the last run's records are sent, ABORT with no run. busy is still
+  // high before the done edge, where the run ends: an ABORT applied there
+  // comes after the run (run_end is the sequencer's done-edge strobe).
   reg [RECORD_VALUE_WIDTH-1:0] refuse_code_mux;
 
   always @* begin
@@ -193,7 +196,7 @@ module vox_lbist_cfg_ctrl #(
       refuse_code_mux = CFG_ERR_LOCKED;
     end else if (word_is_start && (busy || sending)) begin
       refuse_code_mux = CFG_ERR_BUSY;
-    end else if (word_is_abort && !busy) begin
+    end else if (word_is_abort && (!busy || run_end)) begin
       refuse_code_mux = CFG_ERR_NOT_RUNNING;
     end
   end

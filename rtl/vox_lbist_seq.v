@@ -1,7 +1,8 @@
 // vox_lbist sequencer: the test program in hardware. Issues the engine's
 // command and data words phase by phase (reset, chain integrity, preload,
-// EXTEST, one DR scan per pattern, back to Test-Logic-Reset), waits for the
-// checker at the two phase ends outside EXTEST, and requests the TAP.
+// EXTEST, one DR scan per pattern, back to Test-Logic-Reset; TRST first
+// after a stop), waits for the checker at the two phase ends outside EXTEST,
+// opens the guard watch and requests the TAP.
 
 module vox_lbist_seq #(
     parameter integer               N_BIDIR    = 16,
@@ -66,7 +67,8 @@ module vox_lbist_seq #(
   localparam [WORD_SEL_WIDTH-1:0] LAST_DATA_WORD = LAST_WORD[WORD_SEL_WIDTH-1:0];
   localparam [LB_RUN_CYCLES_WIDTH-1:0] RUN_CYCLES_MAX = {LB_RUN_CYCLES_WIDTH{1'b1}};
 
-  // Program steps, in program order (watch_guard and in_patterns use the order).
+  // Program steps, in program order (the stop redirect and the guard watch
+  // use the order).
   localparam [4:0] ST_IDLE = 5'd0;
   localparam [4:0] ST_TAKE = 5'd1;
   localparam [4:0] ST_TRST = 5'd2;
@@ -89,10 +91,11 @@ module vox_lbist_seq #(
   localparam [4:0] ST_E_WAIT = 5'd19;
   localparam [4:0] ST_X_TMS = 5'd20;
   localparam [4:0] ST_X_SHIFT = 5'd21;
-  localparam [4:0] ST_END = 5'd22;
-  localparam [4:0] ST_DRAIN = 5'd23;
-  localparam [4:0] ST_GIVE = 5'd24;
-  localparam [4:0] ST_FINISH = 5'd25;
+  localparam [4:0] ST_STOP_TRST = 5'd22;
+  localparam [4:0] ST_END = 5'd23;
+  localparam [4:0] ST_DRAIN = 5'd24;
+  localparam [4:0] ST_GIVE = 5'd25;
+  localparam [4:0] ST_FINISH = 5'd26;
 
   // Command words (doc/vox_jtag_master.rst). TDI idles at 1.
   localparam [31:0] CMD_TRST_1 = {JM_OP_TRST, 3'b000, 1'b1, 8'h00, 16'd1};
@@ -118,6 +121,7 @@ module vox_lbist_seq #(
   reg busy_reg;
   reg done_reg;
   reg auto_pending_reg;
+  reg guard_watch_reg;
   reg [LB_RUN_CYCLES_WIDTH-1:0] run_cycles_reg;
 
   wire [       LB_PAT_WIDTH-1:0] pattern_total =
@@ -249,6 +253,10 @@ module vox_lbist_seq #(
         shift_load = shift_safe ? safe_cells : pattern_cells;
         step_next = shift_safe ? ST_END : ST_X_TMS;
       end
+      ST_STOP_TRST: begin
+        step_cmd  = CMD_TRST_1;
+        step_next = ST_END;
+      end
       ST_END:  step_next = ST_DRAIN;
       default: step_is_cmd = 1'b0;
     endcase
@@ -259,11 +267,25 @@ module vox_lbist_seq #(
 
   wire cmd_hs = step_is_cmd && s_cmd_ready;
   wire step_word_last = !step_is_shift || (data_phase_reg && data_left_reg == 0);
-  // A fail, a guard trip or ABORT sends END as the next command word.
-  wire [4:0] step_after = (stop && step_next < ST_END) ? ST_END : step_next;
+  // A stop (a fail, a guard trip, ABORT) sends END as the next step, TRST
+  // first: trst_n takes the TAP to Test-Logic-Reset without passing
+  // Update-xR, so a register left holding captured bits (Shift-xR after a
+  // scan-entry TMS word or a MOVE) never updates, and EXTEST is never loaded
+  // from Exit1-IR. RESET's own TRST stands for END's; after the final scan's
+  // SHIFT the plain END applies the safe vector.
+  wire stop_in_reset = (state_reg == ST_TRST) || (state_reg == ST_TLR);
+  wire [4:0] stop_step = stop_in_reset ? ST_END : ST_STOP_TRST;
+  wire [4:0] step_after = (stop && step_next < ST_STOP_TRST) ? stop_step : step_next;
   // An edge that samples rst_sys is no start edge: the run_start strobe
   // stays low through reset, though AUTO_START holds its request there.
   wire start_now = !rst_sys && (state_reg == ST_IDLE) && (start_cmd || auto_pending_reg);
+
+  // Guard watch: the engine takes words ahead of their periods, so the step
+  // is past RESET while its TRST and MOVE still run and a trip from before
+  // the run is still being released. The watch opens at the edge after the
+  // tracker first leaves Test-Logic-Reset (INTEGRITY's first rise), many
+  // periods after the TRST, and lasts to the give request.
+  wire watch_span = (state_reg >= ST_I_IR1_MOVE) && (state_reg <= ST_DRAIN);
 
   reg [4:0] state_next;
 
@@ -271,9 +293,9 @@ module vox_lbist_seq #(
     state_next = state_reg;
     case (state_reg)
       ST_IDLE:   if (start_now) state_next = ST_TAKE;
-      ST_TAKE:   if (granted) state_next = stop ? ST_END : ST_TRST;
-      ST_I_WAIT: if (integrity_judged) state_next = stop ? ST_END : ST_P_IR_MOVE;
-      ST_E_WAIT: if (ext_ir_judged) state_next = stop ? ST_END : ST_X_TMS;
+      ST_TAKE:   if (granted) state_next = stop ? ST_STOP_TRST : ST_TRST;
+      ST_I_WAIT: if (integrity_judged) state_next = stop ? ST_STOP_TRST : ST_P_IR_MOVE;
+      ST_E_WAIT: if (ext_ir_judged) state_next = stop ? ST_STOP_TRST : ST_X_TMS;
       ST_DRAIN:
       if (eng_idle && check_idle && eng_tap_state == JM_TAP_RESET) begin
         state_next = ST_GIVE;
@@ -295,8 +317,10 @@ module vox_lbist_seq #(
       busy_reg         <= 1'b0;
       done_reg         <= 1'b0;
       auto_pending_reg <= (AUTO_START != 0);
+      guard_watch_reg  <= 1'b0;
       run_cycles_reg   <= {LB_RUN_CYCLES_WIDTH{1'b0}};
     end else begin
+      guard_watch_reg <= watch_span && (guard_watch_reg || eng_tap_state != JM_TAP_RESET);
       state_reg <= state_next;
       if (start_now) begin
         own_req_reg      <= 1'b1;
@@ -344,7 +368,7 @@ module vox_lbist_seq #(
   assign run_start   = start_now;
   assign start_src   = start_cmd ? LB_SRC_WORD : LB_SRC_AUTO;
   assign run_end     = (state_reg == ST_FINISH);
-  assign watch_guard = (state_reg >= ST_I_IR1_MOVE) && (state_reg <= ST_DRAIN);
+  assign watch_guard = guard_watch_reg && watch_span;
   assign in_patterns = (state_reg == ST_X_TMS) || (state_reg == ST_X_SHIFT);
   assign run_cycles  = run_cycles_reg;
 

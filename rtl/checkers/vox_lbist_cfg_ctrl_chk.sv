@@ -1,6 +1,7 @@
 // Bound checker for vox_lbist_cfg_ctrl: the active set changes only whole,
 // in a commit cycle and never during a run; START and ABORT only as
-// accepted commands; the active settings stay legal.
+// accepted commands, ABORT only while a run is in progress (not at its done
+// edge); the active settings stay legal.
 
 module vox_lbist_cfg_ctrl_chk #(
     parameter int N_BIDIR = 16
@@ -8,6 +9,7 @@ module vox_lbist_cfg_ctrl_chk #(
     input logic               clk_sys,
     input logic               rst_sys,
     input logic               busy,
+    input logic               run_end,
     input logic               commit_en,
     input logic               command_en,
     input logic               start_cmd,
@@ -43,6 +45,10 @@ module vox_lbist_cfg_ctrl_chk #(
 
   assert property (@(posedge clk_sys) disable iff (rst_sys || !seen_reset) start_cmd |-> !busy)
   else $error("cfg_ctrl: START accepted during a run");
+
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !seen_reset)
+      abort_cmd |-> busy && !run_end)
+  else $error("cfg_ctrl: ABORT accepted with no run in progress or at the done edge");
 
   assert property (@(posedge clk_sys) disable iff (rst_sys || !seen_reset)
       active_half_reg >= 16'd4 && active_dly_reg != 16'd0 && active_patset_reg != 2'd0)

@@ -1,4 +1,5 @@
-// Bound checker for the vox_lbist top: pass only with done, the external
+// Bound checker for the vox_lbist top: pass only with done and equal to
+// done with the cause NONE (records, READs and pass agree), the external
 // TDO enable low while the TAP is not the external tester's, the m_evt
 // stream rule, and TCK never stopped for longer than 3H cycles while the
 // sequencer runs the pattern scans under EXTEST.
@@ -9,6 +10,7 @@ module vox_lbist_chk (
     input logic        lbist_busy,
     input logic        lbist_done,
     input logic        lbist_pass,
+    input logic [ 3:0] cause,
     input logic        not_ext,
     input logic        ext_tdo_oe,
     input logic        m_evt_valid,
@@ -35,6 +37,10 @@ module vox_lbist_chk (
   assert property (@(posedge clk_sys) disable iff (rst_sys || !seen_reset)
       lbist_pass |-> lbist_done)
   else $error("lbist: pass without done");
+
+  assert property (@(posedge clk_sys) disable iff (rst_sys || !seen_reset)
+      lbist_pass == (lbist_done && cause == 4'd0))
+  else $error("lbist: pass %b, done %b, cause %0d disagree", lbist_pass, lbist_done, cause);
 
   assert property (@(posedge clk_sys) disable iff (rst_sys || !seen_reset) not_ext |-> !ext_tdo_oe)
   else $error("lbist: ext_tdo_oe high while the TAP is not the external tester's");

@@ -1,9 +1,10 @@
 // vox_lbist_cfg_ctrl against a model of the specification's field table:
 // writes to the shadow set, COMMIT/DISCARD/poison, START and ABORT with
-// their refusals, READs of the active, shadow and read-only fields, every
-// reject code, the active outputs after each word, records under
-// back-pressure, rst_sys in operation. Two instances: 16 pins with the
-// defaults and 20 pins, 8-bit IR, other reset values.
+// their refusals (ABORT also at a run's done edge), READs of the active,
+// shadow and read-only fields, every reject code, the active outputs after
+// each word, records under back-pressure, rst_sys in operation. Two
+// instances: 16 pins with the defaults and 20 pins, 8-bit IR, other reset
+// values.
 
 module tb_lbist_cfg_core #(
     parameter int N_BIDIR = 16,
@@ -25,7 +26,7 @@ module tb_lbist_cfg_core #(
   logic s_cfg_valid = 1'b0;
   logic [31:0] s_cfg_data = '0;
   wire s_cfg_ready;
-  logic busy = 0, done = 0, pass = 0, not_ext = 0, sending = 0;
+  logic busy = 0, run_end = 0, done = 0, pass = 0, not_ext = 0, sending = 0;
   logic [3:0] cause = 0;
   logic [9:0] first_fail = 0;
   logic [8:0] fail_count = 0;
@@ -55,6 +56,7 @@ module tb_lbist_cfg_core #(
       .s_cfg_ready(s_cfg_ready),
       .s_cfg_data (s_cfg_data),
       .busy       (busy),
+      .run_end    (run_end),
       .done       (done),
       .pass       (pass),
       .not_ext    (not_ext),
@@ -206,7 +208,8 @@ module tb_lbist_cfg_core #(
       if (idx != 8'h42 && idx != 8'h43) code = 1;
       else if (v != 0) code = 2;
       else if (idx == 8'h42 && (busy || sending)) code = 6;
-      else if (idx == 8'h43 && !busy) code = 7;
+      // A run is in progress while busy, except at its done edge (run_end).
+      else if (idx == 8'h43 && (!busy || run_end)) code = 7;
       if (code == 0) begin
         exp_start = (idx == 8'h42);
         exp_abort = (idx == 8'h43);
@@ -364,6 +367,7 @@ module tb_lbist_cfg_core #(
 
   task automatic randomize_status();
     busy = $urandom_range(2) == 0;
+    run_end = busy && ($urandom_range(3) == 0);
     done = !busy && $urandom_range(1);
     pass = done && $urandom_range(1);
     not_ext = $urandom_range(1);
@@ -417,6 +421,12 @@ module tb_lbist_cfg_core #(
     busy = 1;
     send({8'h40, 24'h0});  // COMMIT while busy: 4
     send({8'h42, 24'h0});  // START while busy: 6
+    send({8'h43, 24'h0});  // ABORT accepted
+    run_end = 1;
+    send({8'h43, 24'h0});  // ABORT at the done edge: 7
+    send({8'h40, 24'h0});  // COMMIT at the done edge: 4 (still busy)
+    send({8'h42, 24'h0});  // START at the done edge: 6 (still busy)
+    run_end = 0;
     send({8'h43, 24'h0});  // ABORT accepted
     busy = 0;
     sending = 1;

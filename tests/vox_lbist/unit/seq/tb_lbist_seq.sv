@@ -1,8 +1,10 @@
 // vox_lbist_seq against the specification's program: every word on s_cmd
 // is compared with a list built from the phase table (TRST, MOVEs, SHIFTs
-// with their TDI data, the PATTERNS TMS words, END), under random ready
-// back-pressure, stop, START while busy and rst_sys at random points, with
-// models of the checker, the selector and the engine handshakes.
+// with their TDI data, the PATTERNS TMS words, END and its TRST after a
+// stop), under random ready back-pressure, stop, START while busy and rst_sys
+// at random points, then a stop at every command word and in both waits;
+// the guard watch and run_cycles each edge; models of the checker, the
+// selector and the engine handshakes.
 
 module tb_lbist_seq_core #(
     parameter int N_BIDIR = 16,
@@ -187,24 +189,36 @@ module tb_lbist_seq_core #(
   int cyc = 0;
   bit running = 0;  // a run the model follows (start edge seen)
   int pos, cap_words, stop_time, int_time, ext_time, offer_time, last_hs;
-  bit hs_seen, hs_cap, tlr_maybe_end, rst_prev_m = 1;
+  bit hs_seen, hs_cap, hs_is_data, tlr_maybe_end, rst_prev_m = 1;
   logic [31:0] hs_data;
   bit end_taken, was_valid, integrity_seen, under_extest, any_taken;
+  // END after a stop: 0 none yet, 1 the program's END (phase 6), 2 TRST then
+  // MOVE Test-Logic-Reset, 3 the MOVE alone (RESET's TRST taken).
+  int end_kind;
+  bit stop_trst_taken;
+  // Guard watch: cycle at which the tracker was first seen out of
+  // Test-Logic-Reset in the run (0: not yet).
+  int left_tlr_cyc;
   int start_time, end_time;
   int runs_done = 0, runs_stopped = 0, runs_full = 0;
   int int_delay = 5, ext_delay = 5, idle_hold = 0, eng_busy = 0;
-  logic [3:0] eng_final = 4'hF;
+  logic [3:0] eng_final = 4'hF, eng_path = 4'hF;
   logic prev_own = 0, prev_eng_idle = 1, prev_check_idle = 1, prev_done = 0, prev_run_end = 0;
   logic prev_released = 1;
   logic [3:0] prev_tap = 4'hF;
   int ready_pct = 100;
+  int block_pos = -1;  // the engine holds off the program's word at this index
   int pending_int = -1, pending_ext = -1;
 
   always @(posedge clk_sys) begin
     cyc++;
     hs_seen = s_cmd_valid && s_cmd_ready;
     hs_data = s_cmd_data;
-    hs_cap  = 0;
+    hs_cap = 0;
+    // Data words only replace data words of the program (a stop never cuts
+    // a SHIFT short), so the word list tells them apart.
+    hs_is_data = hs_seen && running && !end_taken && !stop_trst_taken && pos < prog.size() &&
+        prog[pos].is_data;
     if (rst_sys) begin
       running <= 0;
     end else begin
@@ -223,6 +237,9 @@ module tb_lbist_seq_core #(
         int_time = 1 << 30;
         ext_time = 1 << 30;
         end_taken = 0;
+        end_kind = 0;
+        stop_trst_taken = 0;
+        left_tlr_cyc = 0;
         tlr_maybe_end = 0;
         was_valid = 0;
         integrity_seen = 0;
@@ -236,6 +253,17 @@ module tb_lbist_seq_core #(
           if (done) fail("done high during a run");
         end else if (busy) fail("busy high at the edge that raises done");
         if (stop && stop_time > cyc) stop_time = cyc;
+        // Guard watch: from the second edge after the tracker first leaves
+        // Test-Logic-Reset (the design samples the tracker at the edge after
+        // it changes) through the edge that drops own_req.
+        if (watch_guard !== (left_tlr_cyc != 0 && left_tlr_cyc < cyc && own_req))
+          fail($sformatf(
+               "watch_guard %b: tracker left TLR at %0d, own_req %b",
+               watch_guard,
+               left_tlr_cyc,
+               own_req
+               ));
+        if (left_tlr_cyc == 0 && eng_tap_state != 4'hF) left_tlr_cyc = cyc;
         if (integrity_judged && int_time > cyc) int_time = cyc;
         if (ext_ir_judged && ext_time > cyc) ext_time = cyc;
         if (s_cmd_valid && !was_valid) offer_time = cyc;
@@ -256,22 +284,35 @@ module tb_lbist_seq_core #(
             w = prog[pos];
             want_end = !w.is_data && (stop_time <= offer_time - 2) && w.phase != 6;
             may_end = !w.is_data && (stop_time <= offer_time - 1);
-            if (w.phase == 2 && !w.is_data && pos >= 3 && !watch_guard)
-              fail("watch_guard low within INTEGRITY");
-            if (w.phase == 1 && pos == 1 && may_end && !want_end) begin
+            if (stop_trst_taken) begin
+              // END after a stop: its TRST, then the MOVE.
+              if ((s_cmd_data & CARE_CMD) != {4'h2, 24'h0, 4'hF})
+                fail($sformatf("after END's TRST: word %08h, expected MOVE TLR", s_cmd_data));
+              end_taken = 1;
+              end_kind  = 2;
+              runs_stopped++;
+            end else if (w.phase == 1 && pos == 1 && may_end && !want_end) begin
               // The RESET phase's MOVE TLR and END's are the same word.
               tlr_maybe_end = 1;
               pos++;
-            end else if (may_end && (s_cmd_data & CARE_CMD) == {4'h2, 24'h0, 4'hF} &&
+            end else if (may_end && pos <= 2 && (s_cmd_data & CARE_CMD) == {4'h2, 24'h0, 4'hF} &&
                          w.phase != 6) begin
+              // RESET's TRST was taken and stands for END's: the MOVE alone.
               end_taken = 1;
+              end_kind  = 3;
               runs_stopped++;
+            end else if (may_end && pos != 1 && pos != 2 &&
+                         (s_cmd_data & CARE_CMD) == {4'h5, 12'h0, 16'd1} && w.phase != 6) begin
+              // END's TRST (at pos 0 the same word as RESET's).
+              stop_trst_taken = 1;
             end else if (want_end) begin
               fail($sformatf(
-                   "stop seen at %0d: word %08h offered at %0d, expected END",
+                   "stop seen at %0d: word %08h offered at %0d (pos %0d), expected END%s",
                    stop_time,
                    s_cmd_data,
-                   offer_time
+                   offer_time,
+                   pos,
+                   (pos <= 2) ? "'s MOVE" : "'s TRST"
                    ));
               end_taken = 1;
             end else if ((s_cmd_data & w.care) != (w.data & w.care)) begin
@@ -286,9 +327,9 @@ module tb_lbist_seq_core #(
                    ));
               end_taken = 1;
             end else begin
-              if (w.phase == 1 && watch_guard) fail("watch_guard high in RESET");
               if (w.phase == 6) begin
                 end_taken = 1;
+                end_kind  = 1;
                 runs_full++;
               end
               if (w.phase == 3 && pos > 0 && prog[pos-1].phase == 2 && offer_time <= int_time)
@@ -315,9 +356,8 @@ module tb_lbist_seq_core #(
         if (done && !prev_done) begin
           if (!prev_run_end) fail("done rose without run_end strobe");
           if (!end_taken && !tlr_maybe_end) fail("done before END");
-          // Edges from the start edge to the edge that raises done, counted
-          // with or without the start edge (the spec does not say which).
-          if (!(run_cycles == 20'(cyc - 1 - start_time) || run_cycles == 20'(cyc - start_time)))
+          // The done edge's number minus the start edge's.
+          if (run_cycles != 20'(cyc - 1 - start_time))
             fail($sformatf(
                  "run_cycles %0d, start edge %0d, done edge %0d", run_cycles, start_time, cyc - 1));
           if (!prev_released || own_req) fail("done before the selector released the TAP");
@@ -387,7 +427,9 @@ module tb_lbist_seq_core #(
       released <= 1;
       eng_idle <= 1;
       eng_tap_state <= 4'hF;
-      eng_busy = 0;
+      eng_final = 4'hF;
+      eng_path  = 4'hF;
+      eng_busy  = 0;
       check_idle <= 1;
       idle_hold = 0;
       integrity_judged <= 0;
@@ -396,18 +438,25 @@ module tb_lbist_seq_core #(
       pending_ext = -1;
       s_cmd_ready <= 0;
     end else begin
-      s_cmd_ready <= ($urandom_range(99) < ready_pct);
+      s_cmd_ready <= !(block_pos >= 0 && running && pos == block_pos) && ($urandom_range(
+          99
+      ) < ready_pct);
       if (hs_seen) begin
         eng_busy = $urandom_range(12, 2);
-        eng_final = (hs_data[31:28] == 4'h5 || (hs_data & CARE_CMD) == {4'h2, 24'h0, 4'hF}) ?
-            4'hF : 4'h1;
+        eng_final = (!hs_is_data && (hs_data[31:28] == 4'h5 ||
+                                     (hs_data & CARE_CMD) == {4'h2, 24'h0, 4'hF})) ? 4'hF : 4'h1;
+        // Tracker while the word runs: TRST resets the TAP at once, a MOVE to
+        // Test-Logic-Reset starts from where the TAP is, any other word moves
+        // it out of Test-Logic-Reset.
+        eng_path = hs_is_data ? 4'h2 : (hs_data[31:28] == 4'h5) ? 4'hF :
+            ((hs_data & CARE_CMD) == {4'h2, 24'h0, 4'hF}) ? eng_tap_state : 4'h2;
         if (hs_cap) idle_hold = $urandom_range(15, 2);
         if (end_taken) idle_hold = $urandom_range(30, 0);
         hs_seen = 0;
       end
       if (eng_busy > 0) eng_busy--;
       eng_idle <= (eng_busy == 0);
-      eng_tap_state <= (eng_busy == 0) ? eng_final : 4'h2;
+      eng_tap_state <= (eng_busy == 0) ? eng_final : eng_path;
       if (idle_hold > 0) idle_hold--;
       check_idle <= (idle_hold == 0);
       if (pending_int == 0) integrity_judged <= 1;
@@ -446,6 +495,71 @@ module tb_lbist_seq_core #(
     start_cmd = 1'b0;
     repeat (n) @(negedge clk_sys);
     rst_sys = 1'b0;
+  endtask
+
+  // A stop at every command word of a run, raised while the word waits for
+  // the engine (which takes it afterwards), and in both judge waits: END
+  // follows, its TRST first, except once RESET's TRST is issued (the MOVE
+  // alone) and from the final scan's SHIFT word on (the program's END).
+  task automatic directed_stops();
+    bit is_data[$];
+    int phase  [$];
+    int n, k_final_shift, k_wait_int, k_wait_ext, k_at, kind_exp, t, n_trst;
+    string where;
+    pattern_set = 2'd1;
+    for (int p = 0; p < N_BIDIR; p++) drive_mask[p] = 1'($urandom_range(1));
+    build(1, drive_mask);
+    n = prog.size();
+    for (int i = 0; i < n; i++) begin
+      is_data.push_back(prog[i].is_data);
+      phase.push_back(prog[i].phase);
+    end
+    k_final_shift = n - 1 - NW - 1;
+    k_wait_int = -1;
+    k_wait_ext = -1;
+    for (int i = n - 1; i >= 0; i--) begin
+      if (phase[i] == 3) k_wait_int = i;
+      if (phase[i] == 5) k_wait_ext = i;
+    end
+    ready_pct = 100;
+    grant_wait = 3;
+    release_wait = 3;
+    int_delay = 30;
+    ext_delay = 30;
+    n_trst = 0;
+    for (int k = -2; k < n; k++) begin
+      if (k >= 0 && is_data[k]) continue;
+      k_at = (k >= 0) ? k : (k == -1) ? k_wait_int : k_wait_ext;
+      kind_exp = (k >= 0 && k <= 1) ? 3 : (k >= k_final_shift) ? 1 : 2;
+      block_pos = (k >= 0) ? k : -1;
+      repeat (3) @(negedge clk_sys);
+      pulse_start();
+      t = 0;
+      while (!(running && pos == k_at && (s_cmd_valid == (k >= 0))) && t < 20000) begin
+        @(negedge clk_sys);
+        t++;
+      end
+      if (t >= 20000) fail($sformatf("directed stop %0d: word %0d never reached", k, k_at));
+      stop = 1'b1;
+      repeat (3) @(negedge clk_sys);
+      block_pos = -1;
+      for (t = 0; t < 20000 && (busy || running); t++) @(negedge clk_sys);
+      if (busy) fail($sformatf("directed stop %0d: run did not end", k));
+      if (k >= 0) where = "word";
+      else where = "the wait before word";
+      if (end_kind != kind_exp)
+        fail($sformatf(
+             "stop at %0s %0d (phase %0d): END kind %0d, expected %0d",
+             where,
+             k_at,
+             phase[k_at],
+             end_kind,
+             kind_exp
+             ));
+      if (end_kind == 2) n_trst++;
+      stop = 1'b0;
+    end
+    $display("INFO N_BIDIR=%0d directed stops: %0d ended with END's TRST", N_BIDIR, n_trst);
   endtask
 
   initial begin
@@ -515,6 +629,7 @@ module tb_lbist_seq_core #(
       if (running == 0 && !done && mode != 8) fail("done low after a run");
       stop = 1'b0;
     end
+    directed_stops();
     $display("INFO N_BIDIR=%0d runs ended %0d (full %0d, stopped %0d)", N_BIDIR, runs_done,
              runs_full, runs_stopped);
     if (runs_full < RUNS / 4) fail("too few full runs");

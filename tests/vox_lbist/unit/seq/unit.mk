@@ -1,6 +1,8 @@
 # vox_lbist sequencer against the specification's program (every s_cmd word)
-# with models of the engine, checker and selector handshakes: defaults, and
-# 5 pins, no inputs, 8-bit IR, nonzero SAFE_O, AUTO_START 1, in one testbench.
+# with models of the engine, checker and selector handshakes, a stop at every
+# command word and in both waits (END's TRST), the guard watch and run_cycles
+# at every edge: defaults, and 5 pins, no inputs, 8-bit IR, nonzero SAFE_O,
+# AUTO_START 1, in one testbench.
 # Case program: every check but one; case reset_strobe: all of them, also
 # run_start low at edges that sample rst_sys high (AUTO_START 1 holds its
 # request through reset).
