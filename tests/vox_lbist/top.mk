@@ -11,7 +11,16 @@
 # IDCODE or the BYPASS scan), abort, reset (rst_sys in a run), guard (a real
 # target trip and a forced guard level), extclk (external TCK at take and
 # hand-back), trst (ext_trst_n held low at takeover, pulses while owned),
-# badid. Every run of pass, faults and extclk also checks the command
+# badid; abort_mask and guard_mask (drive mask 0x0001 with the core
+# enabling every pin, an ABORT or a forced guard level swept across PATTERNS
+# scan entries, and an ABORT across the run: pins outside the mask never
+# enabled while test-owned), stale_trip (a guard trip left from before the run,
+# the target's own and forced levels that drop at or after the TRST: a
+# full pass; a level raised in INTEGRITY or PATTERNS: GUARD), abort_done
+# (ABORT over the last edges of a passing run: accepted before the edge
+# that raises done, refused with code 7 at or after it). Every run of pass,
+# faults, extclk and abort_done, the stale-trip runs of stale_trip and the
+# run without a stop of abort_mask and guard_mask also check the command
 # words on the engine's s_cmd against the program.
 LBIST_TOP_SETS := default p2 badid
 LBIST_TOP_PARAMS_default :=
@@ -20,7 +29,8 @@ LBIST_TOP_PARAMS_p2 := -GN_BIDIR=20 -GN_IN=3 -GIR_LEN=8 -GIDCODE="32'h2E7F3A95" 
 	-GSAFE_O="20'h5A3C9" -GSAFE_OE="20'hC3F0F"
 LBIST_TOP_PARAMS_badid := -GLB_IDCODE="32'h1B5CA0C5"
 # Scenarios and the sets each runs at.
-LBIST_TOP_TESTS := pass faults chain abort reset guard extclk trst badid
+LBIST_TOP_TESTS := pass faults chain abort reset guard extclk trst badid \
+	abort_mask guard_mask stale_trip abort_done
 lbist_top_sets_pass := default p2
 lbist_top_sets_faults := default p2
 lbist_top_sets_chain := default p2
@@ -30,6 +40,10 @@ lbist_top_sets_guard := default p2
 lbist_top_sets_extclk := default p2
 lbist_top_sets_trst := default p2
 lbist_top_sets_badid := badid
+lbist_top_sets_abort_mask := default
+lbist_top_sets_guard_mask := default
+lbist_top_sets_stale_trip := default
+lbist_top_sets_abort_done := default
 LBIST_TOP_SEEDS := 1 2 20261219
 # Per-run time limit in seconds (a wall-clock limit is no pass; the
 # testbench's own cycle watchdog stops a hung run first).

@@ -466,6 +466,7 @@ module tb_lbist_top #(
   endtask
 
   int program_words = 0;
+  int program_runs = 0;  // runs whose command words were checked
   task automatic check_program();
     bit same;
     same = (cmd_q.size() == xc_word.size());
@@ -481,6 +482,7 @@ module tb_lbist_top #(
     if (cmd_q.size() != xc_word.size())
       fail($sformatf("s_cmd: %0d words, expected %0d", cmd_q.size(), xc_word.size()));
     program_words += cmd_q.size();
+    program_runs++;
   endtask
 
   // ------------------------------------------------------------------ drivers
@@ -1103,6 +1105,460 @@ module tb_lbist_top #(
     check_ext_idcode("after the guard runs");
   endtask
 
+  // ------------------------------------------------------------------ stop timing
+  // Pins while a run may own them: with the target's pins test-owned (EXTEST
+  // in the tracker's IR, its TAP not in Test-Logic-Reset) a pin outside the
+  // run's drive mask has its control cell 0 (pad_oe 0) and its output cell
+  // SAFE_O; otherwise every pin is the core's. Sampled at every clk_sys cycle
+  // (the pads move only at engine TCK edges, which are clk_sys edges).
+  bit own_check_en = 1'b0;
+  int own_violations = 0;
+  bit own_capture = 1'b0;  // own_first_oe takes the next violation's pad_oe
+  logic [N_BIDIR-1:0] own_first_oe = '0;
+  always @(negedge clk_sys)
+    if (own_check_en) begin
+      logic [N_BIDIR-1:0] bad;
+      if (extest_on) bad = ~run_mask & (pad_oe | (pad_o ^ SAFE_O));
+      else bad = (pad_oe ^ core_oe) | (pad_o ^ core_o);
+      if (bad != '0) begin
+        if (own_capture) own_first_oe = pad_oe;
+        own_capture = 1'b0;
+        own_violations++;
+      end
+    end
+
+  // Scan-entry TMS words of PATTERNS on the engine's s_cmd, to place the
+  // sweeps: the edge from which each is offered, the edge of its s_cmd
+  // handshake (into the engine's input register, where it waits while the
+  // last SHIFT runs) and that of the command word behind it (edge n:
+  // cycles reads n at the falling edge after it). Data words are told from
+  // command words by the SHIFT bit counts.
+  int se_offer[$];
+  int se_take[$];
+  int se_next_take[$];
+  int se_data_left = 0;
+  bit se_waiting = 1'b0;
+  bit se_after = 1'b0;
+  task automatic se_clear();
+    se_offer = {};
+    se_take = {};
+    se_next_take = {};
+    se_data_left = 0;
+    se_waiting = 1'b0;
+    se_after = 1'b0;
+  endtask
+  always @(negedge clk_sys)
+    if (!rst_sys && u_lbist.u_engine.s_cmd_valid) begin
+      logic [31:0] w;
+      w = u_lbist.u_engine.s_cmd_data;
+      if (se_data_left == 0 && w[31:28] == 4'h1 && !se_waiting) begin
+        se_offer.push_back(cycles);
+        se_waiting = 1'b1;
+      end
+      if (u_lbist.u_engine.s_cmd_ready) begin
+        if (se_data_left != 0) se_data_left--;
+        else begin
+          if (se_after) begin
+            se_next_take.push_back(cycles + 1);
+            se_after = 1'b0;
+          end
+          if (se_waiting) begin
+            se_take.push_back(cycles + 1);
+            se_waiting = 1'b0;
+            se_after   = 1'b1;
+          end
+          if (w[31:28] == 4'h3) se_data_left = (int'(w[15:0]) + 31) / 32;
+        end
+      end
+    end
+
+  // The edge that raised lbist_done last.
+  int   done_rise = -1;
+  logic done_prev = 1'b0;
+  always @(negedge clk_sys) begin
+    if (lbist_done && !done_prev) done_rise <= cycles;
+    done_prev <= lbist_done;
+  end
+
+  // An ABORT word that applies at edge e (its handshake at e - 1), or, with
+  // guard, the forced guard level raised in the same cycle.
+  task automatic stop_at(input int e, input bit guard);
+    while (cycles < e - 2) @(negedge clk_sys);
+    if (cycles != e - 2) begin
+      fail($sformatf("stop for edge %0d placed too late (edge %0d)", e, cycles));
+      return;
+    end
+    if (guard) begin
+      guard_force = 1'b1;
+      return;
+    end
+    if (!s_cfg_ready) fail("s_cfg_ready low for the ABORT word");
+    s_cfg_valid = 1'b1;
+    s_cfg_data  = {8'h43, 24'h0};
+    @(negedge clk_sys);
+    s_cfg_valid = 1'b0;
+  endtask
+
+  // One run with the active drive mask run_mask and the core enabling every
+  // pin, stopped by an ABORT (or a forced guard level) applied rel edges after
+  // the start edge; returns whether a pin moved against the rule above.
+  int ref_offer[$];
+  int ref_take [$];
+  int ref_next [$];
+  task automatic masked_stop_run(input int rel, input bit guard, input int scan, output bit moved);
+    int v0;
+    core_o  = N_BIDIR'($urandom);
+    core_oe = '1;
+    @(negedge clk_sys);
+    se_clear();
+    cmd_q = {};
+    v0 = own_violations;
+    own_capture = 1'b1;
+    own_check_en = 1'b1;
+    start_run();
+    stop_at(start_edge + rel, guard);
+    wait_done(400000);
+    own_check_en = 1'b0;
+    guard_force  = 1'b0;
+    @(negedge clk_sys);
+    moved = (own_violations != v0);
+    n_runs++;
+    // The run as the reference up to the stop: the scan's TMS word offered
+    // at the same edge when it came before the stop.
+    if (scan > 0 && ref_offer[scan-1] < rel && (se_offer.size() < scan ||
+                                                se_offer[scan-1] - start_edge != ref_offer[scan-1]))
+      fail($sformatf(
+           "stop at +%0d: scan %0d's TMS word not offered at +%0d as in the reference",
+           rel,
+           scan,
+           ref_offer[scan-1]
+           ));
+    // The captured IDCODE only for a stop in PATTERNS (the scan sweeps).
+    clear_model();
+    check_results(guard ? 5 : 6, 1023, 0, scan > 0, 1'b1);
+    check_handed_back();
+  endtask
+
+  // Drive mask 0x0001 with the core enabling every pin; an ABORT (abort_mask)
+  // or a forced guard level (guard_mask) swept across PATTERNS scan entries:
+  // from before the scan's TMS word is offered to after the command word
+  // behind it is accepted. The TMS word waits for the input register while the
+  // last SHIFT's last data word is there (offered), then in the engine while
+  // that SHIFT runs (held). A real target trip cannot be placed at these
+  // points (vox_scan trips only on a TCK stall, which HALF 4 never has), and
+  // once tripped its override holds the safe set until Test-Logic-Reset: the
+  // forced level stands for the trip as the sequencer sees it.
+  localparam int SWEEP_MARGIN = 12;
+  logic [N_BIDIR-1:0] sweep_mask;
+  int sweep_done_rel;
+
+  // Reference run, no stop: the model's program and results; the scan-entry
+  // edges relative to the start edge.
+  task automatic mask_reference();
+    int np;
+    np = n_patterns(1);
+    sweep_mask = N_BIDIR'(1);
+    f_kind = F_NONE;
+    configure(1, sweep_mask, 4);
+    set_ext_idle(0);
+    run_mask = sweep_mask;
+    core_o   = N_BIDIR'($urandom);
+    core_oe  = '1;
+    model_diag(1, sweep_mask);
+    expected_program(1, sweep_mask);
+    @(negedge clk_sys);
+    cmd_q = {};
+    se_clear();
+    own_check_en = 1'b1;
+    start_run();
+    wait_done(400000);
+    own_check_en = 1'b0;
+    n_runs++;
+    check_program();
+    check_results(x_cause, x_first, x_count, 1'b1, 1'b1);
+    check_handed_back();
+    if (own_violations != 0) fail("pins moved against the drive mask in the run without a stop");
+    sweep_done_rel = done_edge - start_edge;
+    ref_offer = {};
+    ref_take = {};
+    ref_next = {};
+    if (se_offer.size() != np || se_take.size() != np || se_next_take.size() != np)
+      fail($sformatf(
+           "reference run: %0d/%0d/%0d scan entries, expected %0d",
+           se_offer.size(),
+           se_take.size(),
+           se_next_take.size(),
+           np
+           ));
+    else
+      for (int i = 0; i < np; i++) begin
+        ref_offer.push_back(se_offer[i] - start_edge);
+        ref_take.push_back(se_take[i] - start_edge);
+        ref_next.push_back(se_next_take[i] - start_edge);
+      end
+  endtask
+
+  // Stops at every edge within SWEEP_MARGIN of the scan's three entry edges
+  // and at every step-th edge between them.
+  task automatic sweep_scan(input int s, input bit guard, input int step);
+    int lo, hi, n_points, n_moved, n_offered, n_held, first_moved, last_moved;
+    if (ref_offer.size() < s) return;
+    lo = ref_offer[s-1] - SWEEP_MARGIN;
+    hi = ref_next[s-1] + SWEEP_MARGIN;
+    n_points = 0;
+    n_moved = 0;
+    n_offered = 0;
+    n_held = 0;
+    first_moved = -1;
+    last_moved = -1;
+    for (int rel = lo; rel <= hi; rel++) begin
+      bit moved;
+      int near;
+      near = (rel - ref_offer[s-1] <= SWEEP_MARGIN && ref_offer[s-1] - rel <= SWEEP_MARGIN) ||
+          (rel - ref_take[s-1] <= SWEEP_MARGIN && ref_take[s-1] - rel <= SWEEP_MARGIN) ||
+          (rel - ref_next[s-1] <= SWEEP_MARGIN && ref_next[s-1] - rel <= SWEEP_MARGIN);
+      if (near || (rel - lo) % step == 0) begin
+        masked_stop_run(rel, guard, s, moved);
+        n_points++;
+        if (rel > ref_offer[s-1] && rel <= ref_take[s-1]) n_offered++;
+        if (rel > ref_take[s-1] && rel <= ref_next[s-1]) n_held++;
+        if (moved) begin
+          n_moved++;
+          if (first_moved < 0) first_moved = rel;
+          last_moved = rel;
+          if (n_moved == 1)
+            fail($sformatf(
+                 "%s at +%0d (scan %0d): pins outside mask %h moved while test-owned (pad_oe %h)",
+                 guard ? "guard level" : "ABORT",
+                 rel,
+                 s,
+                 sweep_mask,
+                 own_first_oe
+                 ));
+        end
+      end
+    end
+    $display(
+        "%s sweep, scan %0d: TMS word offered +%0d, accepted +%0d, SHIFT word accepted +%0d; %s",
+        guard ? "guard level" : "ABORT", s, ref_offer[s-1], ref_take[s-1], ref_next[s-1],
+        $sformatf("%0d points in %0d..%0d, step %0d (%0d offered, %0d held), %0d moved (%0d..%0d)",
+                  n_points, lo, hi, step, n_offered, n_held, n_moved, first_moved, last_moved));
+    if (n_offered == 0 || n_held == 0)
+      fail($sformatf("scan %0d: no point with the TMS word offered or held", s));
+  endtask
+
+  task automatic t_abort_mask();
+    int np, step, n_points, n_moved;
+    np = n_patterns(1);
+    mask_reference();
+    sweep_scan(1, 1'b0, 1);
+    sweep_scan(2, 1'b0, 1);
+    sweep_scan(np, 1'b0, 6);
+    sweep_scan($urandom_range(np - 1, 3), 1'b0, 6);
+    // Coarse ABORT sweep from the TAKE phase to the last edges of the run.
+    step = 53 + $urandom_range(8);
+    n_moved = 0;
+    n_points = 0;
+    for (int rel = 2 + $urandom_range(step - 1); rel < sweep_done_rel - 2; rel += step) begin
+      bit moved;
+      masked_stop_run(rel, 1'b0, 0, moved);
+      n_points++;
+      if (moved) begin
+        n_moved++;
+        if (n_moved == 1)
+          fail($sformatf(
+               "ABORT at +%0d: pins outside mask %h moved while test-owned (pad_oe %h)",
+               rel,
+               sweep_mask,
+               own_first_oe
+               ));
+      end
+    end
+    $display("ABORT coarse sweep: %0d points, step %0d, %0d with pins moved", n_points, step,
+             n_moved);
+    check_ext_idcode("after the drive-mask ABORTs");
+  endtask
+
+  task automatic t_guard_mask();
+    int np;
+    np = n_patterns(1);
+    mask_reference();
+    sweep_scan(1, 1'b1, 1);
+    sweep_scan(2, 1'b1, 2);
+    sweep_scan(np, 1'b1, 6);
+    sweep_scan($urandom_range(np - 1, 3), 1'b1, 6);
+    check_ext_idcode("after the drive-mask guard levels");
+  endtask
+
+  // External TAP: IR loaded with op, TAP left in Run-Test/Idle, TCK low.
+  task automatic ext_load_ir(input logic [IR_LEN-1:0] op);
+    ext_tck = 1'b0;
+    #EXT_HALF;
+    for (int i = 0; i < 6; i++) ext_clock(1'b1, 1'b1);  // Test-Logic-Reset
+    ext_clock(1'b0, 1'b1);  // Run-Test/Idle
+    ext_clock(1'b1, 1'b1);  // Select-DR
+    ext_clock(1'b1, 1'b1);  // Select-IR
+    ext_clock(1'b0, 1'b1);  // Capture-IR
+    ext_clock(1'b0, 1'b1);  // Shift-IR
+    for (int i = 0; i < IR_LEN; i++) ext_clock(i == IR_LEN - 1, op[i]);  // last: Exit1-IR
+    ext_clock(1'b1, 1'b1);  // Update-IR
+    ext_clock(1'b0, 1'b1);  // Run-Test/Idle
+  endtask
+
+  // A guard trip left from before the run. drop < 0: the target's own trip
+  // (EXTEST loaded through the external TAP, TCK stopped past the threshold,
+  // not released); drop >= 0: a forced level that drops drop cycles after
+  // tgt_trst_n falls. The RESET phase's TRST releases it: a full run that
+  // passes, as the model.
+  task automatic stale_run(input int drop);
+    logic [N_BIDIR-1:0] all;
+    int trst_edge, low_edge;
+    all = '1;
+    f_kind = F_NONE;
+    model_diag(1, all);
+    configure(1, all, 4);
+    set_core(all);
+    if (drop < 0) begin
+      scan_cfg({8'h20, 24'd64});
+      scan_cfg({8'h40, 24'h0});
+      repeat (10) @(negedge clk_sys);
+      ext_load_ir(EXTEST_OP);
+      if (!extest_on || tap != T_RTI) fail("external TAP: EXTEST not loaded");
+      repeat (300) @(negedge clk_sys);
+      if (!scan_guard) fail("target guard not tripped with TCK stopped under EXTEST");
+    end else guard_force = 1'b1;
+    set_ext_idle(0);
+    run_mask = all;
+    expected_program(1, all);
+    @(negedge clk_sys);
+    cmd_q = {};
+    start_run();
+    trst_edge = -1;
+    low_edge  = -1;
+    while (!lbist_done && cycles < start_edge + 400000) begin
+      @(negedge clk_sys);
+      if (trst_edge < 0 && !tgt_trst_n) begin
+        trst_edge = cycles;
+        if (!(scan_guard | guard_force)) fail("guard level low before the RESET phase's TRST");
+      end
+      if (drop >= 0 && trst_edge >= 0 && cycles >= trst_edge + drop) guard_force = 1'b0;
+      if (trst_edge >= 0 && low_edge < 0 && !(scan_guard | guard_force)) low_edge = cycles;
+    end
+    wait_done(400000);
+    n_runs++;
+    $display("stale trip (%s): tgt_trst_n fell at +%0d, guard level low %0d cycles later",
+             drop < 0 ? "target" : $sformatf("forced, drop %0d", drop), trst_edge - start_edge,
+             low_edge - trst_edge);
+    if (trst_edge < 0 || low_edge < 0) fail("no TRST or the guard level never dropped");
+    check_program();
+    check_results(x_cause, x_first, x_count, 1'b1, 1'b1);
+    if (lbist_pass !== 1'b1) fail("run with a trip left from before it did not pass");
+    check_handed_back();
+    if (scan_guard) fail("target guard still tripped after the run");
+    if (drop < 0) begin
+      scan_cfg({8'h20, 24'(STALL_CYCLES)});
+      scan_cfg({8'h40, 24'h0});
+    end
+  endtask
+
+  // A guard level raised during the test still stops it with GUARD: in the
+  // INTEGRITY phase (the IDCODE scan: no EXTEST follows) or in PATTERNS.
+  task automatic guard_in_run(input bit in_patterns);
+    logic [N_BIDIR-1:0] all;
+    int ext0;
+    all = '1;
+    configure(1, all, 4);
+    set_core(all);
+    set_ext_idle(0);
+    @(negedge clk_sys);
+    ext0 = extest_cycles;
+    start_run();
+    if (in_patterns) begin
+      wait (extest_on);
+      repeat ($urandom_range(3000)) @(negedge clk_sys);
+    end else wait (tap == T_SHIFT_DR);
+    @(negedge clk_sys);
+    guard_force = 1'b1;
+    wait_done(400000);
+    guard_force = 1'b0;
+    n_runs++;
+    clear_model();
+    check_results(5, 1023, 0, 1'b0, 1'b1);
+    if (!in_patterns && extest_cycles != ext0)
+      fail("EXTEST reached after a guard level in INTEGRITY");
+    check_handed_back();
+  endtask
+
+  task automatic t_stale_trip();
+    stale_run(-1);
+    stale_run(0);
+    stale_run(3);
+    stale_run(6);
+    stale_run(-1);
+    guard_in_run(1'b0);
+    guard_in_run(1'b1);
+    check_ext_idcode("after the stale trips");
+  endtask
+
+  // ABORT applied over the last edges of a passing run. Before the edge that
+  // raises lbist_done it is accepted (cause ABORT, SUMMARY pass 0, lbist_pass
+  // 0, no CFG_ERROR); at or after it, it arrives after the run: CFG_ERROR 7,
+  // cause NONE, SUMMARY pass 1, lbist_pass 1. The class comes from the
+  // measured done edge of each run.
+  task automatic t_abort_done();
+    logic [N_BIDIR-1:0] all;
+    int d_rel, n_acc, n_ref;
+    bit at_last, before_last;
+    all = '1;
+    f_kind = F_NONE;
+    full_run(1, all, 0, 1'b0);
+    if (lbist_pass !== 1'b1) fail("reference run did not pass");
+    d_rel = done_edge - start_edge;
+    n_acc = 0;
+    n_ref = 0;
+    at_last = 1'b0;
+    before_last = 1'b0;
+    for (int off = -8; off <= 3; off++) begin
+      int a;
+      logic [31:0] rec;
+      model_diag(1, all);
+      set_core(all);
+      expected_program(1, all);
+      @(negedge clk_sys);
+      cmd_q = {};
+      start_run();
+      a = start_edge + d_rel + off;
+      stop_at(a, 1'b0);
+      wait_done(400000);
+      @(negedge clk_sys);
+      done_edge = done_rise;
+      n_runs++;
+      check_program();
+      if (a == done_rise) at_last = 1'b1;
+      if (a == done_rise - 1) before_last = 1'b1;
+      if (a < done_rise) begin
+        n_acc++;
+        clear_model();
+        if (cfg_q.size() != 0)
+          fail($sformatf("ABORT at done%0d: record %08h", a - done_rise, cfg_q[0]));
+        check_results(6, 1023, 0, 1'b1, 1'b1);
+      end else begin
+        n_ref++;
+        next_cfg_rec(rec);
+        if (rec[31:27] != {4'h6, 1'b0} || rec[26:20] != 7'h43 || rec[19:0] != 20'd7)
+          fail($sformatf(
+               "ABORT at done+%0d: record %08h, expected CFG_ERROR code 7", a - done_rise, rec));
+        check_results(0, 1023, 0, 1'b1, 1'b1);
+      end
+      check_handed_back();
+    end
+    $display(
+        "ABORT over the run's end: %0d accepted before the done edge, %0d refused at or after it",
+        n_acc, n_ref);
+    if (!at_last || !before_last) fail("the sweep missed the done edge or the edge before it");
+    check_ext_idcode("after the ABORTs at the run's end");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "pass";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1111,23 +1567,27 @@ module tb_lbist_top #(
     in_val = N_IN'($urandom);
     power_up();
     case (test_name)
-      "pass":   t_pass();
+      "pass": t_pass();
       "faults": t_faults();
-      "chain":  t_chain();
-      "badid":  t_badid();
-      "abort":  t_abort();
-      "reset":  t_reset();
-      "guard":  t_guard();
+      "chain": t_chain();
+      "badid": t_badid();
+      "abort": t_abort();
+      "reset": t_reset();
+      "guard": t_guard();
       "extclk": t_extclk();
-      "trst":   t_trst();
-      default:  fail({"unknown test ", test_name});
+      "trst": t_trst();
+      "abort_mask": t_abort_mask();
+      "guard_mask": t_guard_mask();
+      "stale_trip": t_stale_trip();
+      "abort_done": t_abort_done();
+      default: fail({"unknown test ", test_name});
     endcase
     if (ext_reads == 0) fail("no external IDCODE read");
     if (program_words != 0)
       $display(
           "FIGURE top_lbist_program_words_as_model value=%0d words over %0d runs target=all",
           program_words,
-          n_runs
+          program_runs
       );
     if (errors == 0)
       $display(
