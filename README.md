@@ -414,6 +414,9 @@ target guard trip aborts the test with its own cause. Measured by
 | pins outside the drive mask moved | never | never (every cycle) | `top-lbist-*` |
 | longest TCK low phase under EXTEST | <= 3 HALF | 4 cycles | `top-lbist-pass` |
 | rst_sys or ABORT in mid-test: target in Test-Logic-Reset, pins to the core | all | all | `top-lbist-reset`, `top-lbist-abort` |
+| pins outside the drive mask enabled by a stop (ABORT or guard level) at any edge from a PATTERNS TMS word's offer to its SHIFT's take, core enabling every pin | never | never (about 840 ABORT points a seed, every edge of the windows of scans 1 and 2) | `top-lbist-abort_mask`, `top-lbist-guard_mask` |
+| a guard trip left from before the run (real vox_scan trip, or a level falling 0, 3 or 6 cycles after RESET's TRST starts) | cause NONE, the run passes | passes, as the model; a level raised during INTEGRITY or PATTERNS still gives GUARD | `top-lbist-stale_trip` |
+| ABORT applied from 8 edges before to 3 after the done edge | before: cause ABORT, pass 0; at or after: CFG_ERROR 7, cause NONE, pass 1; SUMMARY, RESULT and lbist_pass agree | as stated at every edge | `top-lbist-abort_done`, `unit-lbist_cfg_ctrl` |
 | clock switch: no output phase shorter than the shorter input half-period, completes with either clock stopped | all | all | `unit-lbist_clk_mux`, `unit-lbist_clk_mux_pending` |
 | engine command words against the specification's program, under back-pressure, stop, START and rst_sys | as the program | as the program | `unit-lbist_seq`, `unit-lbist_seq_reset_strobe` |
 | OpenOCD on the external pins after the test: TAPs, IR length, IDCODE | 1, 5, 0x1b5ca0c3 | 1, 5, 0x1b5ca0c3 | `top-lbist-openocd` |
@@ -706,9 +709,19 @@ A line each: what is missing or limited, and why.
   chip needs a trst_n edge and TCK edges during the power-up reset to reset
   vox_scan's record FIFO (the top-level testbench feeds ext_tck to the target
   during power-up for this).
+- A stop ends the run with TRST before the MOVE to Test-Logic-Reset, so
+  no Update-xR applies a captured register; a target without trst_n (the
+  specification requires it) reaches Test-Logic-Reset through the MOVE,
+  which passes Update-xR.
+- `top-lbist-guard_mask` stops the run with a forced guard level, not a
+  real trip: vox_scan trips only after a TCK stall, which never comes at
+  HALF 4, and its override would then hold the pins safe anyway. The four
+  stop and guard tests run at the default set only; `top-lbist-abort_mask`
+  uses about 2.5 M of its testbench's 4 M-cycle watchdog.
 - Pin settle time between update and capture is fixed at 2.5 TCK periods
-  (50 ns at the defaults); slow pads need a larger HALF. An ABORT during the
-  last two phases reports a completed run as ABORT. Under the counting set
+  (50 ns at the defaults); slow pads need a larger HALF. An ABORT during END,
+  DRAIN or GIVE, before the done edge, reports a completed run as ABORT
+  (one at the done edge is refused). Under the counting set
   alone, a wired-AND short between pins with complementary codes shows as
   STUCK0; the walking set tells them apart.
 
