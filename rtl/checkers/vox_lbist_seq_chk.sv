@@ -24,6 +24,8 @@ module vox_lbist_seq_chk (
     input logic        watch_guard
 );
 
+  `include "vox_jtag_master_defs.vh"
+
   bit seen_reset = 1'b0;
 
   always @(posedge clk_sys) begin
@@ -39,7 +41,7 @@ module vox_lbist_seq_chk (
   assert property (@(posedge clk_sys) disable iff (rst_sys || !seen_reset) $fell(
       own_req
   ) |-> $past(
-      eng_idle && check_idle && eng_tap_state == 4'hF
+      eng_idle && check_idle && eng_tap_state == JM_TAP_RESET
   ))
   else $error("seq: TAP given back outside Test-Logic-Reset or with the engine busy");
 
@@ -57,11 +59,13 @@ module vox_lbist_seq_chk (
   // Test-Logic-Reset (after a TRST or that MOVE) or the register holds the
   // final scan's safe vector: the previous command word must be one of these.
   wire cmd_taken = s_cmd_valid && s_cmd_ready && !data_phase_reg;
-  wire word_is_move_tlr = (s_cmd_data[31:28] == 4'h2) && (s_cmd_data[3:0] == 4'hF);
-  wire word_is_trst = (s_cmd_data[31:28] == 4'h5);
-  wire word_is_final_shift = (s_cmd_data[31:28] == 4'h3) && in_patterns && shift_safe;
-  bit  tlr_move_allowed = 1'b0;
-  bit  tracker_left = 1'b0;
+  wire word_is_move_tlr = (s_cmd_data[JM_OP_MSB:JM_OP_LSB] == JM_OP_MOVE) &&
+      (s_cmd_data[JM_TARGET_MSB:0] == JM_TAP_RESET);
+  wire word_is_trst = (s_cmd_data[JM_OP_MSB:JM_OP_LSB] == JM_OP_TRST);
+  wire word_is_final_shift = (s_cmd_data[JM_OP_MSB:JM_OP_LSB] == JM_OP_SHIFT) && in_patterns &&
+      shift_safe;
+  bit tlr_move_allowed = 1'b0;
+  bit tracker_left = 1'b0;
 
   always @(posedge clk_sys) begin
     if (rst_sys || run_start) begin
@@ -69,7 +73,7 @@ module vox_lbist_seq_chk (
       tracker_left     <= 1'b0;
     end else begin
       if (cmd_taken) tlr_move_allowed <= word_is_move_tlr || word_is_trst || word_is_final_shift;
-      if (busy && eng_tap_state != 4'hF) tracker_left <= 1'b1;
+      if (busy && eng_tap_state != JM_TAP_RESET) tracker_left <= 1'b1;
     end
   end
 
