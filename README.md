@@ -104,11 +104,10 @@ PATH, as on the EDA image this project is developed on; it fails if any is
 missing. It needs no HOME.
 
 `.ci/run` (lint, test, elab, coverage, formal and mutants of every block
-named above) passed from a clean clone with an empty HOME in 42 min 7 s on
-this 8-core machine while three layouts and other builds ran beside it
-(223 min of CPU); on an idle 8-core machine it is expected nearer the
-30-minute aim, and on 2 cores close to the 120-minute limit (an estimate,
-not measured). No seed is marked xfail.
+named above) passed from a clean clone with an empty HOME in 26 min 33 s on
+this 8-core machine, with a two-job build beside it for its first 15
+minutes (30-minute aim); on 2 cores it is expected near the 120-minute
+limit (an estimate, not measured). No seed is marked xfail.
 
 ## Lint waivers
 
