@@ -105,8 +105,8 @@ missing. It needs no HOME.
 
 `.ci/run` (lint, test, elab, coverage, formal and mutants of every block
 named above) passed from a clean clone with an empty HOME in 26 min 33 s on
-this 8-core machine, with a two-job build beside it for its first 15
-minutes (30-minute aim); on 2 cores it is expected near the 120-minute
+this 8-core machine, with another two-job build beside it for part of
+the run (30-minute aim); on 2 cores it is expected near the 120-minute
 limit (an estimate, not measured). No seed is marked xfail.
 
 ## Lint waivers
