@@ -61,7 +61,7 @@ block.
 | `formal/` | SymbiYosys proofs (`<unit>.sby`, `<unit>_props.sv`; companion blocks' units carry the block's short name) |
 | `constraints/<block>.sdc` | clocks, port delays and crossing exceptions, each with its reason |
 | `flow/` | Yosys elaboration script, ORFS `<block>_config.mk` for ASAP7, synthesis/STA, CTS and pnr scripts, flow hooks |
-| `mk/` | make fragments: the companion blocks and the engine, coverage, formal, mutants, pnr |
+| `mk/` | make fragments: the companion blocks and the engine, coverage, formal, mutants, pnr, the canned recipe of a parameter's elaboration check |
 
 ## Build and test
 
