@@ -485,6 +485,12 @@ type   name     tag                       value
                                           [11:0] the frame's bits, saturating at 4,095
 =====  =======  ========================  ==========================================
 
+A LINK record's opcode field and bits field describe the same edge, the one
+at which the error is taken: the bits are the SCLK rises taken before it, and
+the opcode byte is in the record whenever they number 8 or more, even when
+its last rise was taken at the edge just before. The judgement at a frame's
+end (`Errors`_) reads the opcode byte the same way.
+
 Types 5 to 7 (COMMIT, CFG_ERROR, READBACK) are not used: there is no config
 port. The link record register holds one record. A link error that finds it
 full and not emptied at that edge is lost: it still sets its flag and
@@ -619,7 +625,7 @@ Test plan
 =========
 
 For the tester (unit tests, a model from this specification, a top-level
-test); none is written yet.
+test); the README lists which are written.
 
 * CRC: the check value 0xDF, the worked examples, single-bit and burst
   errors in every byte position on both directions.
@@ -633,6 +639,9 @@ test); none is written yet.
   each checked for flag, counter, record and that nothing else changed
   (FIFO contents and pointers through STATUS, registers through READ_REG,
   TAP pins idle).
+* Record edges: the opcode byte's last SCLK rise stepped one cycle at a
+  time across the time-out edge, and cs_n's rise stepped across it; every
+  LINK record's opcode field checked against its own bits field.
 * Acknowledged reads: corrupted answers (host drops, no ACK, same words
   again), lost ACK frames, a cs_n glitch between a read and its ACK,
   READ_SEQ and GOOD_SEQ by the host rule; no word lost or duplicated over

@@ -140,6 +140,18 @@ module vox_spi2jtag_frame (
   wire is_write_reg = opcode == S2J_OP_WRITE_REG;
   wire is_read_reg = opcode == S2J_OP_READ_REG;
 
+  // The SPI target completes a byte at one edge and the decoder takes it at
+  // the next, while bit_count already counts its last rise. A judgement or a
+  // record formed at the edge that takes the opcode byte reads the byte from
+  // rx_byte, so that its opcode and its bit count describe the same edge.
+  wire op_byte_now = process_byte && (byte_index == INDEX_OP);
+  wire rx_op_known = (rx_opcode == S2J_OP_NOP) || (rx_opcode == S2J_OP_WRITE_CMD) ||
+      (rx_opcode == S2J_OP_READ_TDO) || (rx_opcode == S2J_OP_STATUS) ||
+      (rx_opcode == S2J_OP_WRITE_REG) || (rx_opcode == S2J_OP_READ_REG);
+  wire op_got_now = op_got_reg || op_byte_now;
+  wire op_known_now = op_byte_now ? rx_op_known : op_known_reg;
+  wire [7:0] op_now = op_byte_now ? rx_byte : op_reg;
+
   // The pending read can be acknowledged when the frame just before made it.
   wire ackable = last_ok_reg && (pending_reg != 6'd0);
   wire rx_ack = rx_byte[S2J_ACK_BIT] && ackable;
@@ -155,7 +167,7 @@ module vox_spi2jtag_frame (
       end_code = S2J_ERR_EMPTY;
     end else if (bit_count < BITS_ONE_BYTE) begin
       end_code = S2J_ERR_LENGTH;
-    end else if (!op_known_reg) begin
+    end else if (!op_known_now) begin
       end_code = S2J_ERR_BAD_OP;
     end else if (!length_ok) begin
       end_code = S2J_ERR_LENGTH;
@@ -306,17 +318,13 @@ module vox_spi2jtag_frame (
         ack_offset_next = rx_ack_offset[4:0];
         free_snap_next = cmd_free;
         avail_snap_next = tdo_level - rx_ack_offset;
-        op_known_next = 1'b1;
+        op_known_next = rx_op_known;
         len_known_next = 1'b1;
         case (rx_opcode)
           S2J_OP_NOP: len_next = S2J_LEN_NOP;
           S2J_OP_STATUS: len_next = S2J_LEN_STATUS;
           S2J_OP_WRITE_REG, S2J_OP_READ_REG: len_next = S2J_LEN_REG;
-          S2J_OP_WRITE_CMD, S2J_OP_READ_TDO: len_known_next = 1'b0;
-          default: begin
-            op_known_next  = 1'b0;
-            len_known_next = 1'b0;
-          end
+          default: len_known_next = 1'b0;
         endcase
       end else if (byte_index == INDEX_COUNT) begin
         count_next = rx_byte;
@@ -419,7 +427,7 @@ module vox_spi2jtag_frame (
   assign reg_wdata = value_reg;
   assign err_valid = frame_bad || timeout_trip;
   assign err_code = timeout_trip ? S2J_ERR_TIMEOUT : end_code;
-  assign err_op = op_got_reg ? op_reg : 8'h00;
+  assign err_op = op_got_now ? op_now : 8'h00;
   assign err_bits = bit_count;
   assign good_count = good_count_reg;
   assign read_seq = read_seq_reg;
