@@ -8,8 +8,13 @@
 # ack (acknowledged reads with line faults both ways), reset (rst_sys in
 # mid-frame and mid-shift), stall (a stalled host trips the guard under
 # EXTEST), throughput (FIGURE lines: no TCK stop without capture at
-# SCLK = clk_sys/16, TCK = clk_sys/32, nor with capture at TCK_HALF 18).
-S2J_TOP_TESTS := crc link scan errors ack reset stall throughput
+# SCLK = clk_sys/16, TCK = clk_sys/32, nor with capture at TCK_HALF 18),
+# timeout_edge (the opcode byte's 8th SCLK rise stepped one clk_sys cycle at
+# a time across the time-out edge, FRAME_TIMEOUT 4, modes 0 and 3: each LINK
+# record's opcode field against its own bits), end_edge (cs_n's rise stepped
+# across the 8th rise, a tCSH violation: LENGTH or BAD_OP by the judgement
+# order, then good frames taken).
+S2J_TOP_TESTS := crc link scan errors ack reset stall throughput timeout_edge end_edge
 S2J_TOP_SEEDS := 1 2 20261218
 # Per-run time limit in seconds (a wall-clock limit is no pass; the
 # testbench's own cycle watchdog stops a hung run first).

@@ -1633,6 +1633,360 @@ module tb_spi2jtag_top;
     exp_half = 16;
   endtask
 
+  // ------------------------------------------------------------------ edge sweeps
+  // Frames whose pin changes sit on chosen clk_sys edges: a change made a
+  // fixed phase after edge n - 1 is first sampled by the synchronizers at edge
+  // n and acts at n + 2, one more when a synchronizer resolves late.
+  // cs_n and SCLK pass equal paths, so an offset between their first samples
+  // is their offset in the block, within SYNC_SLACK either way.
+  localparam int SYNC_SLACK = 1;
+  localparam int EDGE_HALF = 8;  // SCLK phase, clk_sys / 16
+  localparam int EDGE_CSS = 10;  // cs_n low to the first SCLK edge (tCSS >= 8)
+  localparam int EDGE_MOSI_LAG = 3;  // MOSI moves 3 cycles after the fall: setup 5, hold 11
+  localparam int EDGE_RECORD_WAIT = 40;  // cycles from cs_n high to the record's check
+  localparam int SWEEP_TIMEOUT = 4;  // FRAME_TIMEOUT of the time-out sweep (legal at / 16)
+  localparam int SWEEP_WINDOW = 12;  // positions each side of the predicted time-out edge
+  localparam int SWEEP_CLOSE_AFTER = 60;  // cs_n high this long after the window's end
+  localparam int END_BEFORE = 4;  // cs_n rise from 4 cycles before the 8th rise
+  localparam int END_AFTER = 6;  // to 6 cycles after it
+  localparam logic [15:0] RESET_TIMEOUT_VALUE = 16'd1024;
+  localparam logic [7:0] ADDR_FRAME_TIMEOUT = 8'h03;
+  localparam logic [3:0] REC_LINK = 4'h2;
+
+  int edge_phase = 1;  // units after an edge at which this frame's pins change
+
+  // Waits so that pins changed on return are first sampled at edge pin_edge
+  // (posedges counts the edges); called between edges.
+  task automatic pins_at(input longint pin_edge);
+    if (posedges >= pin_edge) begin
+      fail($sformatf("host change for edge %0d made after edge %0d", pin_edge, posedges));
+      return;
+    end
+    while (posedges < pin_edge - 1) begin
+      @(posedge clk_sys);
+      #(edge_phase);
+    end
+  endtask
+
+  // An offset in edges, signed ("+2", "-1", "+0").
+  function automatic string offset_text(input int offset);
+    return (offset < 0) ? $sformatf("%0d", offset) : $sformatf("+%0d", offset);
+  endfunction
+
+  // A host rise inside the frame: MISO sampled, then SCLK high.
+  task automatic host_rise(output logic rx_bit);
+    if (!miso_oe) fail("miso_oe low at a rise in the frame");
+    rx_bit = miso;
+    sclk   = 1'b1;
+  endtask
+
+  // Opens a frame (cs_n first sampled low at cs_edge) and sends the first 7
+  // bits of op_byte at clk_sys / 16; then the 8th bit's fall and its MOSI,
+  // SCLK left low: the caller places the 8th rise. rx[7:1] are MISO at the
+  // rises.
+  task automatic edge_open_opcode(input logic [7:0] op_byte, output longint cs_edge,
+                                  output logic [7:0] rx);
+    longint rise_at;
+    if (sclk != spi_mode3) begin
+      sclk = spi_mode3;
+      tick(4);
+    end
+    edge_phase = $urandom_range(1, CYC - 1);
+    @(posedge clk_sys);
+    #(edge_phase);
+    cs_edge = posedges + 2;
+    pins_at(cs_edge);
+    cs_n = 1'b0;
+    n_frames++;
+    rx = 8'h00;
+    for (int j = 0; j < 8; j++) begin
+      rise_at = cs_edge + EDGE_CSS + EDGE_HALF + 2 * EDGE_HALF * j;
+      if (j > 0 || spi_mode3) begin
+        pins_at(rise_at - EDGE_HALF);
+        sclk = 1'b0;
+      end
+      pins_at(rise_at - EDGE_HALF + EDGE_MOSI_LAG);
+      mosi = op_byte[7-j];
+      if (j == 7) break;
+      pins_at(rise_at);
+      host_rise(rx[7-j]);
+    end
+  endtask
+
+  // The edge of the 8th rise when it follows the 7th at the normal period.
+  function automatic longint on_time_rise8(input longint cs_edge);
+    return cs_edge + EDGE_CSS + EDGE_HALF + 14 * EDGE_HALF;
+  endfunction
+
+  // Status byte at the rises against the model (bits outside sampled_mask not sent).
+  task automatic check_edge_status(input logic [7:0] rx, input logic [7:0] st_value,
+                                   input logic [7:0] st_mask, input logic [7:0] sampled_mask,
+                                   input string what);
+    if (((rx ^ st_value) & st_mask & sampled_mask) != 0)
+      fail($sformatf(
+           "%s: status byte %02x, model %02x mask %02x", what, rx, st_value, st_mask & sampled_mask
+           ));
+    n_bytes_checked++;
+  endtask
+
+  // A frame error the sweep's frame made: flag, counter, LAST_OK.
+  task automatic model_frame_error(input int code);
+    m_flags[code-1] = 1'b1;
+    if (m_count[code-1] != 8'd255) m_count[code-1]++;
+    m_last_ok = 1'b0;
+  endtask
+
+  // The frame's one link record, consumed here: the sweeps check it exactly
+  // themselves (their expected bits lie within the synchronizers' slack), so
+  // the model's queue must hold nothing that this could overtake.
+  task automatic take_link_record(input string what, output logic [31:0] rec, output bit got);
+    tick(EDGE_RECORD_WAIT);
+    got = 1'b0;
+    rec = 32'h0;
+    if (exp_link_data.size() != 0) fail($sformatf("%s: model records pending", what));
+    if (rec_link_q.size() != 1)
+      fail($sformatf("%s: %0d link records for one frame, expected 1", what, rec_link_q.size()));
+    if (rec_link_q.size() > 0) begin
+      rec = rec_link_q.pop_front();
+      got = 1'b1;
+    end
+    rec_link_q = {};  // extras already failed; the next frame starts clean
+  endtask
+
+  // One sweep of the opcode byte's 8th rise across the time-out edge. The
+  // time-out edge is the (256 x FRAME_TIMEOUT + 1)-th after the opening
+  // edge; the rise counts when it acts before that edge. With cs_n first
+  // sampled at c and the rise at c + d, equal latency counts it for
+  // d < timeout_edges; one synchronizer late either way moves that by one.
+  task automatic timeout_sweep(input logic [7:0] op_byte, inout int n_positions,
+                               inout int n_checked);
+    int timeout_edges;
+    int sure_8_up_to;
+    int sure_7_from;
+    int prev_bits;
+    int last_8;
+    int first_7;
+    timeout_edges = 256 * SWEEP_TIMEOUT + 1;
+    sure_8_up_to = timeout_edges - 1 - SYNC_SLACK;
+    sure_7_from = timeout_edges + SYNC_SLACK;
+    prev_bits = -1;
+    last_8 = -1;
+    first_7 = -1;
+    for (int d = timeout_edges - SWEEP_WINDOW; d <= timeout_edges + SWEEP_WINDOW; d++) begin
+      longint cs_edge;
+      longint rise8;
+      logic [7:0] rx;
+      logic [7:0] st_value;
+      logic [7:0] st_mask;
+      logic [31:0] rec;
+      logic [7:0] exp_op;
+      logic byte1_bit7;
+      bit got;
+      int bits;
+      string what;
+      what = $sformatf("timeout_edge mode %0d op %02x rise at +%0d", spi_mode3 ? 3 : 0, op_byte, d);
+      model_status(st_value, st_mask);
+      edge_open_opcode(op_byte, cs_edge, rx);
+      rise8 = cs_edge + d;
+      pins_at(rise8);
+      host_rise(rx[0]);
+      byte1_bit7 = 1'b0;
+      if (!spi_mode3) begin
+        pins_at(rise8 + EDGE_HALF);
+        sclk = 1'b0;
+        // MISO is stable from 4 cycles after the fall.
+        pins_at(rise8 + EDGE_HALF + 5);
+        byte1_bit7 = miso;
+      end
+      pins_at(cs_edge + timeout_edges + SWEEP_WINDOW + SWEEP_CLOSE_AFTER);
+      cs_n = 1'b1;
+      mosi = 1'b0;
+      n_positions++;
+      check_edge_status(rx, st_value, st_mask, 8'hFF, what);
+      model_frame_error(E_TIMEOUT);
+      take_link_record(what, rec, got);
+      if (!got) continue;
+      n_checked++;
+      bits   = int'(rec[11:0]);
+      exp_op = (bits >= 8) ? op_byte : 8'h00;
+      if (rec[31:28] != REC_LINK || rec[27] != 1'b0 || rec[26:20] != 7'(E_TIMEOUT))
+        fail($sformatf("%s: record %08x not LINK, lost 0, TIMEOUT", what, rec));
+      if (rec[19:12] != exp_op)
+        fail($sformatf(
+             "%s: record %08x, opcode field %02x with %0d bits, expected %02x",
+             what,
+             rec,
+             rec[19:12],
+             bits,
+             exp_op
+             ));
+      if (bits != 7 && bits != 8)
+        fail($sformatf("%s: record %08x, bits %0d not 7 or 8", what, rec, bits));
+      if (d <= sure_8_up_to && bits != 8)
+        fail($sformatf(
+             "%s: record %08x, bits %0d; the rise acts before the time-out", what, rec, bits));
+      if (d >= sure_7_from && bits != 7)
+        fail($sformatf(
+             "%s: record %08x, bits %0d; the rise acts after the time-out", what, rec, bits));
+      if (prev_bits >= 0 && bits > prev_bits)
+        fail($sformatf("%s: bits %0d after %0d one position earlier", what, bits, prev_bits));
+      // From the next byte on MISO is 0x00: byte 1 once the opcode byte is complete.
+      if (!spi_mode3 && bits == 8 && byte1_bit7 !== 1'b0)
+        fail($sformatf("%s: MISO byte 1 bit 7 is %b after the opcode byte", what, byte1_bit7));
+      if (bits == 8) last_8 = d;
+      if (bits == 7 && first_7 < 0) first_7 = d;
+      prev_bits = bits;
+    end
+    if (last_8 < 0 || first_7 < 0)
+      fail($sformatf(
+           "timeout_edge mode %0d op %02x: the sweep did not cross the edge",
+           spi_mode3 ? 3 : 0,
+           op_byte
+           ));
+    $display(
+        "timeout_edge: mode %0d op %02x: bits 8 up to the rise sampled at +%0d, 7 from +%0d %s",
+        spi_mode3 ? 3 : 0, op_byte, last_8, first_7,
+        $sformatf("(cs_n sampled at +0; taken at T%s / T%s with equal latency)", offset_text(
+                  last_8 - timeout_edges), offset_text(first_7 - timeout_edges)));
+  endtask
+
+  // The opcode byte's 8th rise swept across the time-out edge, FRAME_TIMEOUT
+  // 4, both modes, a known and an unknown opcode byte.
+  task automatic run_timeout_edge();
+    int n_positions;
+    int n_checked;
+    n_positions = 0;
+    n_checked   = 0;
+    set_ratio(80, 80, 0);
+    spi_mode3 = 1'b0;
+    write_reg(ADDR_FRAME_TIMEOUT, 32'(SWEEP_TIMEOUT));
+    tick(EDGE_RECORD_WAIT);
+    check_records();  // the records so far, against the model, before the sweep consumes its own
+    for (int mode = 0; mode < 2; mode++) begin
+      spi_mode3 = mode[0];
+      timeout_sweep({1'b1, OP_WRITE_REG}, n_positions, n_checked);
+      timeout_sweep(8'h87, n_positions, n_checked);
+    end
+    spi_mode3 = 1'b0;
+    write_reg(ADDR_FRAME_TIMEOUT, 32'(RESET_TIMEOUT_VALUE));
+    check_registers();
+    status();
+    if (frame_err != E_NONE) fail($sformatf("STATUS after the sweeps not taken: %0d", frame_err));
+    nop();
+    if (frame_err != E_NONE) fail($sformatf("NOP after the sweeps not taken: %0d", frame_err));
+    $display("timeout_edge: %0d positions, %0d records checked", n_positions, n_checked);
+  endtask
+
+  // One sweep of cs_n's rise across the opcode byte's 8th rise (bad input: a
+  // tCSH violation). The rise counts when it acts before cs_n's rise; with
+  // the 8th rise sampled at r and cs_n's rise at r + e, e <= -2 cuts it and
+  // e >= 2 keeps it whatever the synchronizers do; in between either.
+  // Judged in order: LENGTH below 8 bits (opcode field 0), then BAD_OP for an
+  // unknown opcode byte, else LENGTH (a 1-byte frame) with the byte.
+  task automatic end_sweep(input logic [7:0] op_byte, inout int n_positions, inout int n_checked);
+    int prev_bits;
+    int first_8;
+    bit seen_7;
+    prev_bits = -1;
+    first_8 = END_AFTER + 1;
+    seen_7 = 1'b0;
+    for (int e = -END_BEFORE; e <= END_AFTER; e++) begin
+      longint cs_edge;
+      longint rise8;
+      longint fall_edge;
+      logic [7:0] rx;
+      logic [7:0] st_value;
+      logic [7:0] st_mask;
+      logic [31:0] rec;
+      logic [31:0] exp_rec;
+      int exp_code;
+      bit got;
+      int bits;
+      string what;
+      what = $sformatf("end_edge mode %0d op %02x cs_n rise at %s", spi_mode3 ? 3 : 0, op_byte,
+                       offset_text(e));
+      model_status(st_value, st_mask);
+      edge_open_opcode(op_byte, cs_edge, rx);
+      rise8 = on_time_rise8(cs_edge);
+      if (e < 0) begin
+        pins_at(rise8 + e);
+        cs_n = 1'b1;
+        pins_at(rise8);
+        sclk = 1'b1;  // after the frame: no MISO sample
+      end else begin
+        pins_at(rise8);
+        host_rise(rx[0]);
+        pins_at(rise8 + e);
+        cs_n = 1'b1;
+      end
+      if (!spi_mode3) begin
+        fall_edge = rise8 + EDGE_HALF;
+        if (rise8 + e + 4 > fall_edge) fall_edge = rise8 + e + 4;
+        pins_at(fall_edge);
+        sclk = 1'b0;
+      end
+      mosi = 1'b0;
+      n_positions++;
+      check_edge_status(rx, st_value, st_mask, (e < 0) ? 8'hFE : 8'hFF, what);
+      take_link_record(what, rec, got);
+      if (!got) continue;
+      n_checked++;
+      bits = int'(rec[11:0]);
+      if (bits < 8) exp_code = E_LENGTH;
+      else if (!known_op(op_byte[6:0])) exp_code = E_BAD_OP;
+      else exp_code = E_LENGTH;
+      model_frame_error(exp_code);
+      exp_rec = {REC_LINK, 1'b0, 7'(exp_code), (bits >= 8) ? op_byte : 8'h00, 12'(bits)};
+      if (bits != 7 && bits != 8)
+        fail($sformatf("%s: record %08x, bits %0d not 7 or 8", what, rec, bits));
+      else if (rec !== exp_rec)
+        fail($sformatf("%s: record %08x, expected %08x", what, rec, exp_rec));
+      if (e <= -1 - SYNC_SLACK && bits != 7)
+        fail($sformatf("%s: record %08x, bits %0d; cs_n rose before the 8th rise", what, rec, bits
+             ));
+      if (e >= 1 + SYNC_SLACK && bits != 8)
+        fail($sformatf("%s: record %08x, bits %0d; cs_n rose after the 8th rise", what, rec, bits));
+      if (prev_bits >= 0 && bits < prev_bits)
+        fail($sformatf("%s: bits %0d after %0d one position earlier", what, bits, prev_bits));
+      if (bits == 7) seen_7 = 1'b1;
+      if (bits == 8 && e < first_8) first_8 = e;
+      prev_bits = bits;
+    end
+    if (!seen_7 || first_8 > END_AFTER)
+      fail($sformatf(
+           "end_edge mode %0d op %02x: the sweep did not cross the 8th rise",
+           spi_mode3 ? 3 : 0,
+           op_byte
+           ));
+    $display("end_edge: mode %0d op %02x: bits 8 from cs_n's rise sampled at %s of the 8th rise",
+             spi_mode3 ? 3 : 0, op_byte, offset_text(first_8));
+  endtask
+
+  // cs_n's rise swept across the opcode byte's 8th rise, both modes, a known
+  // and an unknown opcode byte; then an EMPTY frame and good frames.
+  task automatic run_end_edge();
+    int n_positions;
+    int n_checked;
+    n_positions = 0;
+    n_checked   = 0;
+    tick(EDGE_RECORD_WAIT);
+    check_records();  // the records so far, against the model, before the sweep consumes its own
+    for (int mode = 0; mode < 2; mode++) begin
+      spi_mode3 = mode[0];
+      end_sweep({1'b1, OP_WRITE_REG}, n_positions, n_checked);
+      end_sweep(8'hFF, n_positions, n_checked);
+    end
+    spi_mode3 = 1'b0;
+    set_ratio(80, 80, 0);
+    frame({1'b0, OP_NOP}, no_bytes, 0);  // no SCLK edge: EMPTY, through the model's queue
+    if (frame_err != E_EMPTY) fail($sformatf("frame without SCLK judged %0d", frame_err));
+    status();
+    if (frame_err != E_NONE) fail($sformatf("STATUS after the sweeps not taken: %0d", frame_err));
+    nop();
+    if (frame_err != E_NONE) fail($sformatf("NOP after the sweeps not taken: %0d", frame_err));
+    $display("end_edge: %0d positions, %0d records checked", n_positions, n_checked);
+  endtask
+
   // ------------------------------------------------------------------ main
   initial begin
     if ($value$plusargs("test=%s", test_name)) begin
@@ -1679,6 +2033,8 @@ module tb_spi2jtag_top;
           "reset": run_reset();
           "stall": run_stall();
           "throughput": run_throughput();
+          "timeout_edge": run_timeout_edge();
+          "end_edge": run_end_edge();
           default: fail($sformatf("unknown scenario %s", name));
         endcase
       end
