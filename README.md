@@ -448,8 +448,10 @@ specification, a vox_scan behind the block):
 | error frames, 60 a seed at random points: flags, counters, records, nothing else changed | as the model | as the model | `top-spi2jtag-errors` |
 | reads under line faults re-read without an acknowledge | no word lost or repeated | none | `top-spi2jtag-ack` |
 | a host stalling under EXTEST | trips the target's guard | trips, holds until Test-Logic-Reset | `top-spi2jtag-stall` |
+| LINK record's opcode field against its bits, the opcode byte's last SCLK rise stepped one cycle at a time across the time-out edge (FRAME_TIMEOUT 4, modes 0 and 3, a known and an unknown opcode) | opcode byte with 8 bits, 0 below | as specified at 100 positions a seed; bits 8 up to a rise taken at the edge before the time-out | `top-spi2jtag-timeout_edge` |
+| judgement and record of a frame cut by cs_n right after the opcode byte (tCSH violated), cs_n's rise stepped across the last rise | LENGTH or BAD_OP by the specification's order, opcode byte with 8 bits | as specified at 44 positions a seed | `top-spi2jtag-end_edge` |
 
-`make synth-timing-vox_spi2jtag`: 16,135 cells, WC setup slack 1365 ps,
+`make synth-timing-vox_spi2jtag`: 16,179 cells, WC setup slack 1365 ps,
 BC hold 7.2 ps. Coverage, formal proofs, mutants and `make pnr` come with
 its release.
 
@@ -734,7 +736,9 @@ A line each: what is missing or limited, and why.
 - FIFO levels in the status byte and STATUS are checked exactly only while
   the engine is idle or stopped for TDO room, within bounds otherwise; the
   engine-error flag and counter are checked only after the engine is next
-  idle; a frame time-out's exact moment and bits field are not checked; a
+  idle; a frame time-out's exact moment and bits field are checked only in
+  `top-spi2jtag-timeout_edge` (the opcode byte's last rise, within the
+  synchronizers' one edge of slack either way); a
   record sink slow enough to set lost and a TCK stop during TRST are not
   tested; line faults never hit the status byte.
 - Any frame that is not taken clears the "last frame taken" flag, so a
@@ -743,9 +747,6 @@ A line each: what is missing or limited, and why.
 - FRAME_TIMEOUT 1 to 3 can still be written at run time by a WRITE_REG and
   then times out every WRITE_REG until rst_sys; only the specification and
   RESET_TIMEOUT's elaboration check guard it.
-- A TIMEOUT record whose opcode byte completes at the edge before the
-  time-out edge shows bits 8 with opcode field 0; the specification says 0
-  only below 8 bits (seen in a scratch simulation, not in the suite).
 - miso_oe is a gate (its flop and not cs_n), timed only by the SDC's port
   delays. A cs_n already low when rst_sys ends opens no frame and is not
   timed out. The counters are 8 bits and saturate.
