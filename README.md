@@ -104,10 +104,14 @@ PATH, as on the EDA image this project is developed on; it fails if any is
 missing. It needs no HOME.
 
 `.ci/run` (lint, test, elab, coverage, formal and mutants of every block
-named above) passed from a clean clone with an empty HOME in 26 min 33 s on
-this 8-core machine, with another two-job build beside it for part of
-the run (30-minute aim); on 2 cores it is expected near the 120-minute
-limit (an estimate, not measured). No seed is marked xfail.
+named above) passed from a clean clone with an empty HOME in 36 min 39 s
+on this 8-core machine (2.0 GHz Xeon) with nothing beside it: above the
+30-minute aim (an earlier run of the same checks, before the two
+record-edge tests of vox_spi2jtag, which add a few seconds, took 26 min
+33 s). Restricted to 2 cores (`taskset -c 0,1`, so `nproc` gives 2), it
+was cut by a 125-minute time-out in the mutants, with 89 of 90 mutants
+started: it does not fit a 120-minute limit on 2 cores (Known issues).
+No seed is marked xfail.
 
 ## Lint waivers
 
@@ -497,6 +501,14 @@ What they do not check:
 ## Known issues
 
 A line each: what is missing or limited, and why.
+
+### CI time
+
+- `.ci/run` took 36 min 39 s on 8 cores (aim: 30 minutes) and does not end
+  within 120 minutes on 2 cores: cut at 125 minutes in the mutants (89 of
+  90 started). `/usr/bin/time` counted 1.22 cores in use on average (a
+  lower bound: processes killed by the time-out are not counted); where
+  the idle time falls was not measured.
 
 ### Common units
 
