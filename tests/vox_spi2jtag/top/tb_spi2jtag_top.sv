@@ -876,9 +876,7 @@ module tb_spi2jtag_top;
       end
     end else begin
       logic [31:0] rec;
-      m_flags[code-1] = 1'b1;
-      if (m_count[code-1] != 8'd255) m_count[code-1]++;
-      m_last_ok = 1'b0;
+      model_frame_error(code);
       rec = {
         4'h2,
         1'b0,
@@ -1729,11 +1727,19 @@ module tb_spi2jtag_top;
     n_bytes_checked++;
   endtask
 
-  // A frame error the sweep's frame made: flag, counter, LAST_OK.
+  // A frame error in the model: flag, counter, LAST_OK.
   task automatic model_frame_error(input int code);
     m_flags[code-1] = 1'b1;
     if (m_count[code-1] != 8'd255) m_count[code-1]++;
     m_last_ok = 1'b0;
+  endtask
+
+  // A STATUS and a NOP after the sweeps, both taken.
+  task automatic good_frames_after_sweeps();
+    status();
+    if (frame_err != E_NONE) fail($sformatf("STATUS after the sweeps not taken: %0d", frame_err));
+    nop();
+    if (frame_err != E_NONE) fail($sformatf("NOP after the sweeps not taken: %0d", frame_err));
   endtask
 
   // The frame's one link record, consumed here: the sweeps check it exactly
@@ -1870,10 +1876,7 @@ module tb_spi2jtag_top;
     spi_mode3 = 1'b0;
     write_reg(ADDR_FRAME_TIMEOUT, 32'(RESET_TIMEOUT_VALUE));
     check_registers();
-    status();
-    if (frame_err != E_NONE) fail($sformatf("STATUS after the sweeps not taken: %0d", frame_err));
-    nop();
-    if (frame_err != E_NONE) fail($sformatf("NOP after the sweeps not taken: %0d", frame_err));
+    good_frames_after_sweeps();
     $display("timeout_edge: %0d positions, %0d records checked", n_positions, n_checked);
   endtask
 
@@ -1980,10 +1983,7 @@ module tb_spi2jtag_top;
     set_ratio(80, 80, 0);
     frame({1'b0, OP_NOP}, no_bytes, 0);  // no SCLK edge: EMPTY, through the model's queue
     if (frame_err != E_EMPTY) fail($sformatf("frame without SCLK judged %0d", frame_err));
-    status();
-    if (frame_err != E_NONE) fail($sformatf("STATUS after the sweeps not taken: %0d", frame_err));
-    nop();
-    if (frame_err != E_NONE) fail($sformatf("NOP after the sweeps not taken: %0d", frame_err));
+    good_frames_after_sweeps();
     $display("end_edge: %0d positions, %0d records checked", n_positions, n_checked);
   endtask
 
