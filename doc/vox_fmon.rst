@@ -584,8 +584,14 @@ What each source does with a word's fate (the bundle's ``s_delivered`` and
   SELFTEST gives no record, and the RESTART record tells software to
   repeat it. A command in flight at rst_sys is delivered if the verdict unit
   had it offered, else dropped; cfg_ctrl is reset and resyncs the parameter
-  set either way. cfg_ctrl treats the bundle's ``s_ready`` rising again as
-  the end of a command.
+  set either way.
+* The bundle's ``s_ready`` is low from the edge after a send until the word
+  is delivered or dropped, so cfg_ctrl takes the first cycle with
+  ``s_ready`` high after a send as the end of that command. From that cycle
+  no command is in flight: a resync is due again at once if the settings
+  are still stale (a dropped resync), and it goes before a waiting user
+  command. A COMMIT's acknowledge rises in that cycle and holds until its
+  record is made, whatever ``s_ready`` does after.
 
 Clock-domain crossings
 ======================
@@ -856,7 +862,10 @@ common ``vox_async_fifo_chk.sv``), compiled into every simulation with
 * cfg_ctrl: the active set always legal and changed only whole by a COMMIT
   (SELFTEST_PERIOD included), offered settings always legal, the command
   word's SELFTEST_PERIOD that of the set it carries, one command at a time,
-  resync before user commands, the record register never overwritten, the
+  resync before user commands (a due resync judged from the checker's own
+  record of the last command sent and the bundle's ``s_ready``), the COMMIT
+  acknowledge held from its rise until taken, the record register never
+  overwritten, the
   STATUS self-test count the binary of the synchronized Gray count, reset
   values;
 * record FIFO: the common ``vox_async_fifo`` checker (Gray pointers, no write
