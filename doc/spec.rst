@@ -812,11 +812,10 @@ lost = 1 point. INIT -> TRIPPED cannot come in a cycle with ``expired`` set:
 INIT is the state under rst_sys and one cycle after it, and rst_sys clears
 ``expired``.
 
-Measured by ``make coverage``: lines 398 of 398 and branches 218 of 218
-(100.0 % each, target 90 %) over the 15 RTL files with points, with one
-excluded point (the TAP controller's unreachable ``default`` arm); all 90 cover
-points hit, the fewest times TRIP with lost = 1 (2), TAP_RESET with lost = 1
-(3) and RELEASE with lost = 1 (4).
+``make coverage-vox_scan`` measures the lines, the branches (target 90 %
+each) and these cover points; the README's release table of vox_scan gives
+the current figures, and ``tests/coverage_exclusions_vox_scan.txt`` lists
+each excluded point with its reason.
 
 RELEASE with lost = 1 needs a TRIP dropped while the first TRIP and RELEASE
 still wait and then a free RELEASE slot; ``top-cov-guard-lost`` builds that

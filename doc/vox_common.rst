@@ -180,11 +180,13 @@ Checks, in this order; the first that fails gives the word's error code:
   ``word_ok`` low, a READ, or (COMMIT_ACK 0) a COMMIT.
 
 Pipeline and ready. A word enters the input register on its handshake (edge
-*h*) and applies at the first later edge at which ``word_hold`` is low (and,
-for a word that makes a record, no acknowledged COMMIT takes the record
-register at that edge): the strobes are high in the cycle before that edge
-and its record enters the record register at it. With ``word_hold`` low the
-word applies at h + 1.
+*h*) and applies at the first later edge at which ``word_hold`` is low and,
+for a word that makes a record, the record register is empty before the
+edge and no acknowledged COMMIT takes it at that edge: the strobes are high
+in the cycle before that edge and its record enters the record register at
+it. With ``word_hold`` low the word applies at h + 1, unless it makes a
+record and an acknowledged COMMIT's record enters at h + 1; it then waits
+until the register is empty again.
 
 ``s_cfg_ready = accept_enable and not record_valid and not (word_valid and
 (the word makes a record or word_hold))``. ``accept_enable`` is a flop
@@ -396,27 +398,27 @@ Timing
 In edges of the clock named (``STAGES`` = 2; each step one more edge when
 a synchronizer resolves late):
 
-=====================================================  =======================
-step                                                   edges
-=====================================================  =======================
-send to ``m_valid`` (armed, nothing held)              2 destination edges
-take to ``s_delivered``                                2 source edges
-``s_delivered`` to ``ack`` low                         3 destination edges
-``ack`` low to ``s_ready``                             4 source edges
-src_rst released to ``s_ready`` (idle destination)     the later of the echo's
-                                                       round trip (3
-                                                       destination and 5
-                                                       source edges) and the
-                                                       reset's (2 destination
-                                                       then 3 source edges)
-dst_rst released to ``s_ready`` (no word in flight)    ``STAGES`` destination
-                                                       edges to arm, then the
-                                                       catch and its sync (4
-                                                       source edges)
-destination reset to ``s_dropped`` (word not taken)    the catch (2 source
-                                                       edges), then one round
-                                                       trip of the echo
-=====================================================  =======================
+========================================================================  =======================
+step                                                                      edges
+========================================================================  =======================
+send to ``m_valid`` (armed, nothing held)                                 2 destination edges
+take to ``s_delivered``                                                   2 source edges
+the source edge that ends ``s_delivered`` (request low) to ``ack`` low    3 destination edges
+``ack`` low to ``s_ready``                                                4 source edges
+src_rst released to ``s_ready`` (idle destination)                        the later of the echo's
+                                                                          round trip (3
+                                                                          destination and 5
+                                                                          source edges) and the
+                                                                          reset's (2 destination
+                                                                          then 3 source edges)
+dst_rst released to ``s_ready`` (no word in flight)                       ``STAGES`` destination
+                                                                          edges to arm, then the
+                                                                          catch and its sync (4
+                                                                          source edges)
+destination reset to ``s_dropped`` (word not taken)                       the catch (2 source
+                                                                          edges), then one round
+                                                                          trip of the echo
+========================================================================  =======================
 
 The first four steps are measured by ``unit-fmon_bundle_sync``; the reset
 steps are counted from the RTL and not measured by a test. The source
@@ -430,8 +432,9 @@ Asynchronous FIFO (vox_async_fifo)
 held back to a read clock; Gray pointers, each bit through a
 ``vox_sync_bit``; storage in ``vox_regfile``. The read side's synchronous
 reset ``rd_rst`` is registered and resets the write side asynchronously
-through ``vox_reset_sync`` (``wr_rst``, released on the write clock), so
-both sides always reset together.
+through ``vox_reset_sync`` (``wr_rst``, released at the second write-clock
+edge after the registered ``rd_rst`` falls; a write at either edge is
+refused), so both sides always reset together.
 
 ``wr_full`` reads 1 while the write side is in reset (``wr_rst`` high) as
 well as when the FIFO holds ``2^ADDR_WIDTH`` words: a write then is refused,

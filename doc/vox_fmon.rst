@@ -435,8 +435,9 @@ STATUS    meaning
 [0]       ``fault_sys``
 [1]       in-range flag of the reference domain (synchronized level)
 [2]       the shadow is poisoned
-[3]       busy: the command bundle is not idle, a resync is pending, or a
-          COMMIT waits for its record
+[3]       busy: the command bundle is not idle, a resync is pending (after
+          rst_sys, or from the edge after one falls due), or a COMMIT waits
+          for its record
 [4]       ``latest_complete``: the latest count word was complete
 [5]       settings stale: the reference domain runs the parameter set after
           rst_ref and has not yet taken a resync (synchronized level)
@@ -451,7 +452,8 @@ in clk_sys (0 after rst_sys), whether or not the reference domain judged it.
 The commit count is the value of the last COMMIT record (0 after rst_sys).
 The *active* values cfg_ctrl reads back are the last committed set: the
 reference domain runs it from the boundary that takes it, which is when the
-COMMIT record is sent.
+COMMIT record is sent (for a COMMIT dropped by rst_ref the record comes
+first).
 
 Checks, in this order; the first that fails gives the word's code:
 
@@ -495,11 +497,12 @@ Pipeline and ready
 
 A word is taken into the input register on its handshake (edge *h*) and
 applied at the first edge h + n (n >= 1) at which it can be: a word that makes
-a record needs the record register free and no COMMIT record being made in
-that cycle; a COMMIT, CLEAR or SELFTEST needs the command bundle idle, no
-resync due (settings stale and none in flight) or pending, and no earlier
-COMMIT still waiting for its record (a COMMIT holds the channel until its
-record is made). A due resync goes before any user command, so a stream of
+a record needs the record register empty before the edge and no COMMIT
+record being made in that cycle; an accepted COMMIT, CLEAR or SELFTEST needs
+the command bundle idle, no resync due (settings stale and none in flight)
+or pending, and no earlier COMMIT still waiting for its record (a COMMIT
+holds the channel, a resync included, until its record is made); a refused
+one applies at once with its CFG_ERROR. A due resync goes before any user command, so a stream of
 commands cannot delay it beyond the command in flight; a user command is
 offered to the bundle only in a cycle the bundle takes it. The common config
 front end (``vox_cfg_front``, COMMIT_ACK 1, see ``doc/vox_common.rst``) holds
@@ -674,16 +677,18 @@ Consequences, each intended:
   the acknowledge cross separately); the second applies the same set again.
   User commands wait while a resync is due.
   A COMMIT, CLEAR or SELFTEST in flight at rst_ref and not yet taken is
-  dropped: the COMMIT's set still arrives through the resync; a dropped
-  CLEAR or SELFTEST gives no record, and RESTART tells software to repeat it.
+  dropped: the COMMIT's set still arrives through the resync. A dropped
+  COMMIT still gets its COMMIT record once the command bundle is idle
+  again, and its set runs from the resync's boundary. A dropped CLEAR or
+  SELFTEST gives no record, and RESTART tells software to repeat it.
 * After rst_sys, cfg_ctrl sends a resync of the parameter set once the command
   bundle is ready, so both domains return to the parameter set. A COMMIT in
   flight at rst_sys is applied if the verdict unit had it offered (the
   resync then replaces it), else dropped; it gives no COMMIT record.
 * rst_sys stops the count words. A rst_sys held across a boundary for more
   than the timeout gives LOSS: a clk_sys domain held in reset cannot vouch for
-  its clock. So may a rst_sys that drops the count word in flight (a send
-  less than about 3 clk_ref cycles before it). The first count word after
+  its clock. So may a rst_sys that drops the count word in flight (a word
+  sent less than one clk_ref cycle before it is usually dropped). The first count word after
   rst_sys is not complete and is not judged.
 * Once clk_sys has sampled rst_sys (at least two clk_sys edges with rst_sys
   high), the FIFO write side stays in reset while rst_sys is held, even with

@@ -388,7 +388,8 @@ value     MISMATCH
 [3]       A's oe, as compared
 [4]       B's o
 [5]       B's oe
-[6]       another pin also disagrees at this compare
+[6]       another pin, the injected one left out, also disagrees at this
+          compare
 [7]       0
 [15:8]    pin p (all 8 bits; the tag holds bits 6:0)
 [19:16]   0

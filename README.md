@@ -162,7 +162,7 @@ where named, at the second parameter set of `tests/top/params.mk`).
 | coverage | `coverage-vox_scan` | as for 1.1 | lines 410/410 (100 %), branches 226/226 (100 %), per file and overall, target 90 %; 90 of 90 cover points hit |
 | formal | `formal-vox_scan` | the 36 tasks of 1.1 (no task covers evt_src) | all PASS |
 | mutants | `mutants-vox_scan` | the 30 rows of 1.1 (no row is on a changed line) | 29 killed, 1 proved equivalent by eqy (c13), 0 waived |
-| layout | `pnr-vox_scan` | stock ORFS through finish on ASAP7 at WC and BC with the minimum port delays and set/clear arcs timed, sign-off STA on the routed netlist and SPEF | routed WNS WC 1074.9 / BC 1269.7 ps, WHS WC 81.2 / BC 22.1 ps; trst_n setup WC 944.1 / BC 1485.7, hold WC 143.3 / BC 41.7 ps, 223 data endpoints; 0 DRC, 0 antenna, 0 of 3668 nets unrouted, 22 of 22 synchronizer flops intact (see Synthesis and layout) |
+| layout | `pnr-vox_scan` | stock ORFS through finish on ASAP7 at WC and BC with the minimum port delays and set/clear arcs timed, sign-off STA on the routed netlist and SPEF | routed worst setup slack WC 944.1 (tck to clk_sys, the trst_n path) / BC 1269.7 ps (clk_sys), worst hold slack WC 81.2 / BC 22.1 ps (clk_sys); trst_n setup WC 944.1 / BC 1485.7, hold WC 143.3 / BC 41.7 ps, 223 data endpoints; 0 DRC, 0 antenna, 0 of 3668 nets unrouted, 22 of 22 synchronizer flops intact (see Synthesis and layout) |
 | netlist simulation | `pnr-vox_scan` | ports-only testbench in Icarus on the ASAP7 cell models, on the synthesized and on the routed netlist | pass on both netlists: stall trip and release with 7 of 7 records, trip at threshold + 1.88; from X, every control output known after reset (5 of 5 records) |
 
 ## Release 1.1 (vox_scan)
@@ -537,8 +537,10 @@ A line each: what is missing or limited, and why.
   repair: at the ports (WC -51.1, BC -53.1 ps; an input may change at the
   clock edge) and BC tck hold by 1.2 ps (the `tck_activity` toggle's own Q
   to D, ideal clocks, 30 ps hold uncertainty); the routed figures of
-  `make pnr-vox_scan` meet them. vox_fmon's synth-timing fails the same way
-  at its ports (WC -51.1, BC -42.4 ps); its layout meets them.
+  `make pnr-vox_scan` meet them. vox_fmon's and vox_xchk's synth-timing fail
+  the same way at their ports (vox_fmon WC -51.1, BC -42.4 ps; vox_xchk
+  clk_sys hold WC -16.2, BC -25.5 ps, with 3815 cells; both with `-min 0`
+  at the inputs); their layouts meet them.
 - Hold at the ports costs 744 hold buffers (about a fifth of the routed
   instances), since `-min 0` assumes a neighbour that may change its output
   at the clock edge; an integrator who knows the neighbour's minimum (the
@@ -622,8 +624,9 @@ A line each: what is missing or limited, and why.
   reasoning in its specification; after a destination reset it always
   cancels the word in flight, even one the destination could still have
   taken, and a reset costs up to one more round trip before the next word.
-- An rst_sys within about 3 clk_ref cycles after a count word is sent drops
-  it, so that window is judged as LOSS and raises `fault` (the safe side).
+- An rst_sys less than one clk_ref cycle after a count word is sent usually
+  drops it, so that window is judged as LOSS and raises `fault` (the safe
+  side).
 - `vox_async_fifo`'s wr_full rises asynchronously with the write-side reset:
   a record written at the very clk_ref edge where that reset asserts may be
   discarded with the reset rather than refused and marked lost. Records
