@@ -45,8 +45,8 @@ set_output_delay -max $ref_io_delay -clock clk_ref [get_ports fault]
 set_output_delay -min [expr {-$rx_hold}] -clock clk_ref [get_ports fault]
 
 # Crossings between the two asynchronous clocks. All are synchronized
-# (boundary toggle and levels through vox_sync_bit, the two bundle
-# handshakes, Gray FIFO pointers, the FIFO write side's reset synchronizer) or
+# (the 2-bit Gray window index and levels through vox_sync_bit, the two
+# bundle handshakes, Gray FIFO pointers, the FIFO write side's reset synchronizer) or
 # read only while their qualifier has crossed (a bundle's held word, the FIFO
 # storage), so no phase relation applies. Bound each data path to one clk_sys
 # period without clock latency (OpenSTA's form of a datapath-only max delay):

@@ -902,7 +902,8 @@ verdict       RUN to WAIT, WAIT to JUDGE, a count not judged, a time-out, a judg
               ignored, CLEAR accepted and refused, a record refused by the FIFO
 counter       a complete and an incomplete count word, a word dropped at the slot,
               the count saturated
-cfg_ctrl      a resync sent, a COMMIT, SELFTEST_PERIOD written
+cfg_ctrl      a resync sent, a COMMIT, SELFTEST_PERIOD written, a COMMIT's
+              acknowledge held while the command bundle is busy again
 bundle        a word delivered, a word dropped, a word delivered after a cancel
 ============  =====================================================================
 

@@ -189,8 +189,8 @@ module vox_fmon_cfg_ctrl #(
   reg [WINDOW_WIDTH-1:0] active_window_reg;
   reg [PERIOD_WIDTH-1:0] active_period_reg;
   reg commit_inflight_reg;
+  reg commit_ended_reg;
   reg resync_pending_reg;
-  reg resync_inflight_reg;
 
   // ------------------------------------------------------------ field table
   wire field_is_low = word_names_field && (word_field == CFG_LOW_LIMIT);
@@ -247,13 +247,18 @@ module vox_fmon_cfg_ctrl #(
       {VALUE_WIDTH{1'b0}};
 
   // ------------------------------------------------------------ command bundle
-  // One command at a time. A resync is due while the reference domain's
-  // settings are stale and none is in flight; a due resync goes before any
-  // user command, so a stream of commands cannot starve it. A user command
-  // is offered only in a cycle the bundle takes it, so it is never withdrawn
-  // when a resync falls due. A COMMIT holds the channel until its record is
-  // made.
-  wire resync_due = stale_synced && !resync_inflight_reg;
+  // One command at a time. The bundle's s_ready is low from the edge after a
+  // send until the word is delivered or dropped, so s_ready high means that
+  // no command is in flight, and the first such cycle after a send ends that
+  // command. A resync is due while the reference domain's settings are stale
+  // and none is in flight. cfg_ctrl acts on that only while the bundle is
+  // idle, where no command is in flight, so there a stale level is a due
+  // resync, also in the first cycle after a dropped one. A due resync goes
+  // before any user command, so a stream of commands cannot starve it.
+  // A user command is offered only in a cycle the bundle takes it, so it is
+  // never withdrawn when a resync falls due. A COMMIT holds the channel, a
+  // resync included, until its record is made.
+  wire resync_due = stale_synced && m_cmd_ready;
   wire resync_send = resync_pending_reg && m_cmd_ready;
   wire channel_free = !resync_pending_reg && !resync_due && !commit_inflight_reg && m_cmd_ready;
   // An accepted COMMIT, CLEAR or SELFTEST waits in the input register until
@@ -264,15 +269,16 @@ module vox_fmon_cfg_ctrl #(
   // The strobes are high exactly when the word applies, which for a command
   // is a cycle the bundle takes it.
   wire user_send = commit_en || command_en;
-  // The bundle's acknowledge of a COMMIT (it is idle again) completes the
-  // commit; the front end takes it when its record register is free.
-  assign commit_ack_valid = commit_inflight_reg && m_cmd_ready;
+  // The end of a COMMIT (delivered, or dropped by rst_ref) raises its
+  // acknowledge, which holds until the front end takes it into a free record
+  // register: a later fall of s_ready (another rst_ref) must not withdraw it.
+  assign commit_ack_valid = commit_inflight_reg && (m_cmd_ready || commit_ended_reg);
   wire commit_complete = commit_ack_valid && commit_ack_ready;
 
   // The reference domain asks again while its settings are stale; one more
   // resync than needed is harmless, it applies the same set. A request is
   // raised only while the channel is idle, when no user command is offered.
-  wire resync_request = resync_due && !resync_pending_reg && !commit_inflight_reg && m_cmd_ready;
+  wire resync_request = resync_due && !resync_pending_reg && !commit_inflight_reg;
 
   // A resync and a CLEAR or SELFTEST carry the active set; a COMMIT the
   // shadow.
@@ -347,10 +353,10 @@ module vox_fmon_cfg_ctrl #(
       active_window_reg   <= RESET_WINDOW;
       active_period_reg   <= RESET_PERIOD;
       commit_inflight_reg <= 1'b0;
+      commit_ended_reg    <= 1'b0;
       // Both domains return to the parameter set: the reference domain
       // keeps its settings through rst_sys until this resync reaches it.
       resync_pending_reg  <= 1'b1;
-      resync_inflight_reg <= 1'b0;
     end else begin
       if (reload_en) begin
         shadow_low_reg    <= active_low_reg;
@@ -377,16 +383,15 @@ module vox_fmon_cfg_ctrl #(
       end else if (commit_complete) begin
         commit_inflight_reg <= 1'b0;
       end
+      if (commit_complete) begin
+        commit_ended_reg <= 1'b0;
+      end else if (commit_ack_valid) begin
+        commit_ended_reg <= 1'b1;
+      end
       if (resync_send) begin
-        resync_pending_reg  <= 1'b0;
-        resync_inflight_reg <= 1'b1;
-      end else begin
-        if (resync_request) begin
-          resync_pending_reg <= 1'b1;
-        end
-        if (m_cmd_ready) begin
-          resync_inflight_reg <= 1'b0;
-        end
+        resync_pending_reg <= 1'b0;
+      end else if (resync_request) begin
+        resync_pending_reg <= 1'b1;
       end
     end
   end

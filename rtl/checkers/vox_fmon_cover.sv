@@ -158,22 +158,27 @@ c_word_complete :
 
 endmodule
 
-// cfg_ctrl: a resync sent, a COMMIT, a SELFTEST_PERIOD written.
+// cfg_ctrl: a resync sent, a COMMIT, a SELFTEST_PERIOD written, a COMMIT's
+// acknowledge held while the command bundle is busy again.
 module vox_fmon_cfg_ctrl_cover (
     input logic clk_sys,
     input logic rst_sys,
-    input logic resync_inflight_reg,
+    input logic resync_send,
     input logic commit_en,
     input logic write_en,
-    input logic field_is_period
+    input logic field_is_period,
+    input logic commit_ack_valid,
+    input logic m_cmd_ready
 );
 
   c_resync_sent :
-  cover property (@(posedge clk_sys) !rst_sys && !resync_inflight_reg ##1 resync_inflight_reg);
+  cover property (@(posedge clk_sys) !rst_sys && resync_send);
   c_commit :
   cover property (@(posedge clk_sys) !rst_sys && commit_en);
   c_period_written :
   cover property (@(posedge clk_sys) !rst_sys && write_en && field_is_period);
+  c_commit_ack_held :
+  cover property (@(posedge clk_sys) !rst_sys && commit_ack_valid && !m_cmd_ready);
 
 endmodule
 
