@@ -1,7 +1,8 @@
 // Bound checker for vox_cfg_front: ready low through rst_sys, the input word
 // held until it applies, strobes one at a time and only when the word
 // applies, the record register never overwritten nor dropped, at most one
-// record a word, the poison and the commit count changed only by their rules.
+// record a word, the poison and the commit count changed only by their rules,
+// and a block's COMMIT acknowledge held until it is taken.
 
 module vox_cfg_front_chk #(
     parameter int COMMIT_ACK = 0
@@ -172,6 +173,15 @@ module vox_cfg_front_chk #(
       count_step
   )))
   else $error("cfg_front: commit count %0d broke its rule", commit_count);
+
+  // With COMMIT_ACK 1 the block's acknowledge, once raised, holds until the
+  // front end takes it. With COMMIT_ACK 0 the front end ignores it.
+  if (COMMIT_ACK != 0) begin : g_ack
+    a_ack_held :
+    assert property (@(posedge clk_sys) disable iff (rst_sys)
+        commit_ack_valid && !commit_ack_ready |=> commit_ack_valid)
+    else $error("cfg_front: commit_ack_valid withdrawn before commit_ack_ready");
+  end
 
   if (COMMIT_ACK == 0) begin : g_no_ack
     a_no_ack_without_parameter :

@@ -1,7 +1,8 @@
 // Bound checker for vox_fmon_cfg_ctrl: the active set is always legal and
 // changes only whole on a COMMIT send, one command at a time on the command
-// bundle, the record register never overwritten, the self-test count in
-// STATUS, and the s_cfg, m_cmd and m_rec stream rules.
+// bundle, a due resync before user commands and the COMMIT acknowledge, both
+// from the checker's own record of the bundle, the record register never
+// overwritten, the self-test count in STATUS, and the stream rules.
 
 module vox_fmon_cfg_ctrl_chk #(
     parameter int WINDOW = 250,
@@ -31,7 +32,9 @@ module vox_fmon_cfg_ctrl_chk #(
     input logic        commit_complete,
     input logic        commit_inflight_reg,
     input logic        resync_pending_reg,
-    input logic        resync_due,
+    input logic        stale_synced,
+    input logic        commit_ack_valid,
+    input logic        commit_ack_ready,
     input logic [19:0] shadow_low_reg,
     input logic [19:0] shadow_high_reg,
     input logic [15:0] shadow_window_reg,
@@ -151,11 +154,105 @@ module vox_fmon_cfg_ctrl_chk #(
   assert property (@(posedge clk_sys) disable iff (rst_sys) resync_pending_reg |-> !user_send)
   else $error("cfg_ctrl: user command sent while a resync is pending");
 
+  // The checker's own record of the command bundle. A send is a handshake on
+  // m_cmd; a user command is sent in the cycle its strobe applies it, and a
+  // settings word sent otherwise is a resync. The bundle's s_ready is low from
+  // the edge after a send until the word is delivered or dropped, so a command
+  // is in flight from the edge after its send until the first cycle with
+  // m_cmd_ready high, which ends it.
+  wire  cmd_send = m_cmd_valid && m_cmd_ready;
+  wire  cmd_is_settings = m_cmd_data[CMD_CODE_LSB+:2] == CMD_SETTINGS;
+  wire  send_is_user_commit = user_send && cmd_is_settings;
+  wire  send_is_resync = cmd_send && !user_send && cmd_is_settings;
+
+  logic sent_open_reg = 1'b0;  // a command sent and its end not yet seen
+  logic sent_resync_reg = 1'b0;  // that command is a resync
+  logic sent_commit_reg = 1'b0;  // that command is a user COMMIT
+  logic ack_due_reg = 1'b0;  // an ended COMMIT whose acknowledge is not yet taken
+
+  wire  cmd_in_flight = sent_open_reg && !m_cmd_ready;
+  wire  resync_in_flight = cmd_in_flight && sent_resync_reg;
+  wire  commit_ended = sent_open_reg && sent_commit_reg && m_cmd_ready;
+  wire  ack_expected = commit_ended || ack_due_reg;
+  wire  ack_handshake = commit_ack_valid && commit_ack_ready;
+  // Due: the settings are stale as cfg_ctrl sees them and no resync is in
+  // flight; a dropped resync is due again from the cycle it ends.
+  wire  resync_due_ref = stale_synced && !resync_in_flight;
+
+  always @(posedge clk_sys) begin
+    if (rst_sys) begin
+      // cfg_ctrl leaves rst_sys with no command in flight.
+      sent_open_reg   <= 1'b0;
+      sent_resync_reg <= 1'b0;
+      sent_commit_reg <= 1'b0;
+      ack_due_reg     <= 1'b0;
+    end else begin
+      if (cmd_send) begin
+        sent_open_reg   <= 1'b1;
+        sent_resync_reg <= send_is_resync;
+        sent_commit_reg <= send_is_user_commit;
+      end else if (m_cmd_ready) begin
+        sent_open_reg <= 1'b0;
+      end
+      ack_due_reg <= ack_expected && !ack_handshake;
+    end
+  end
+
+  // The reference's premises: a user command is offered only in a cycle the
+  // bundle takes it, the bundle is busy after a send, every other word sent
+  // is a settings word, and the unit's resync is the stream's.
+  a_user_send_taken :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) user_send |-> cmd_send)
+  else $error("cfg_ctrl: user command applied without a handshake on m_cmd");
+
+  a_ready_low_after_send :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) cmd_send |=> !m_cmd_ready)
+  else $error("cfg_ctrl: command bundle ready in the cycle after a send");
+
+  a_send_user_or_resync :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      cmd_send |-> user_send || cmd_is_settings)
+  else $error("cfg_ctrl: CLEAR or SELFTEST word %h sent without its command", m_cmd_data);
+
+  a_resync_send_is_stream :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) resync_send == send_is_resync)
+  else
+    $error(
+        "cfg_ctrl: resync_send %0b, the stream's settings word not a COMMIT %0b",
+        resync_send,
+        send_is_resync
+    );
+
   // A resync that is due goes first: a stream of user commands cannot
   // starve it.
   a_resync_due_before_user :
-  assert property (@(posedge clk_sys) disable iff (rst_sys) resync_due |-> !user_send)
-  else $error("cfg_ctrl: user command sent while a resync is due");
+  assert property (@(posedge clk_sys) disable iff (rst_sys) resync_due_ref |-> !user_send)
+  else
+    $error(
+        "cfg_ctrl: user command sent while a resync is due (last sent a resync %0b, ready %0b)",
+        sent_resync_reg,
+        m_cmd_ready
+    );
+
+  // A COMMIT's acknowledge rises in the cycle its command ends, holds until
+  // it is taken whatever m_cmd_ready does after, and stands for no other.
+  a_commit_ack_at_end :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) commit_ended |-> commit_ack_valid)
+  else $error("cfg_ctrl: COMMIT ended without its acknowledge");
+
+  a_commit_ack_held :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) ack_due_reg |-> commit_ack_valid)
+  else $error("cfg_ctrl: COMMIT acknowledge withdrawn before it was taken");
+
+  a_commit_ack_only_ended :
+  assert property (@(posedge clk_sys) disable iff (rst_sys) commit_ack_valid |-> ack_expected)
+  else $error("cfg_ctrl: COMMIT acknowledge without an ended COMMIT");
+
+  // The COMMIT record enters at the first edge the record register is free.
+  a_commit_record_first_free :
+  assert property (@(posedge clk_sys) disable iff (rst_sys)
+      ack_expected && !m_rec_valid |=> m_rec_valid && rec_type == EVT_COMMIT)
+  else $error("cfg_ctrl: record register free, the ended COMMIT's record not made");
 
   a_m_cmd_held :
   assert property (@(posedge clk_sys) disable iff (rst_sys)
@@ -218,5 +315,7 @@ bind vox_fmon_cfg_ctrl vox_fmon_cfg_ctrl_chk #(
     // The waiting word and its record rule live in the common front end.
     .word_valid(u_front.word_valid),
     .word_apply(u_front.word_apply),
-    .word_makes_record(u_front.word_makes_record)
+    .word_makes_record(u_front.word_makes_record),
+    .commit_ack_valid(u_front.commit_ack_valid),
+    .commit_ack_ready(u_front.commit_ack_ready)
 );
