@@ -6,7 +6,8 @@ FMON_TOP_SRCS := $(filter-out +incdir+%,$(shell cat rtl/vox_fmon.f)) \
 FMON_TOP_BIN := $(BUILD)/fmon_top/Vtb_fmon_top
 FMON_TOP_SEEDS := 1 2 3 20261218
 FMON_TOP_TIMEOUT := 300
-FMON_TOP_SCENARIOS := range fault stop commit selftest reset backpressure config fifo_reset periodic
+FMON_TOP_SCENARIOS := range fault stop commit selftest reset backpressure config fifo_reset periodic \
+	resync_order commit_ack
 
 $(FMON_TOP_BIN): $(FMON_TOP_SRCS) rtl/vox_fmon_defs.vh rtl/vox_defs.vh
 	@mkdir -p $(@D)

@@ -858,6 +858,9 @@ module tb_fmon_top;
   // ------------------------------------------------------------------ s_cfg driver
   longint last_handshake_t = 0;
   int idle_pct = 30;
+  // Set by a scenario that models a command itself at the time the
+  // specification says it takes effect, not at its handshake.
+  bit cfg_model_deferred = 1'b0;
 
   task automatic cfg_send(input logic [31:0] word);
     @(posedge clk_sys);
@@ -867,7 +870,7 @@ module tb_fmon_top;
     s_cfg_data  = word;
     do @(posedge clk_sys); while (!(s_cfg_ready && !rst_sys));
     last_handshake_t = $time;
-    cfg_model(word);
+    if (!cfg_model_deferred) cfg_model(word);
     #1;
     s_cfg_valid = 1'b0;
     s_cfg_data  = $urandom;
@@ -1665,6 +1668,582 @@ module tb_fmon_top;
     end
   endtask
 
+  // ------------------------------------------------------------------ command order and COMMIT acknowledge
+  // Observed only (the expected values come from the specification): the
+  // command bundle's source side (cfg_ctrl to the bundle) and cfg_ctrl's
+  // record register. Command word layout (Bundle handshake): [19:0] LOW,
+  // [39:20] HIGH, [55:40] WINDOW, [57:56] command, [73:58] SELFTEST_PERIOD.
+  localparam int CMD_SETTINGS = 0;
+  localparam int CMD_CLEAR = 1;
+  localparam int CMD_SELFTEST = 2;
+
+  function automatic logic [73:0] cmd_word(input int code, input set_t s);
+    return {16'(s.period), 2'(code), 16'(s.window), 20'(s.high), 20'(s.low)};
+  endfunction
+
+  function automatic string cmd_str(input logic [73:0] w);
+    return $sformatf(
+        "code %0d LOW %0d HIGH %0d WINDOW %0d PERIOD %0d",
+        w[57:56],
+        w[19:0],
+        w[39:20],
+        w[55:40],
+        w[73:58]
+    );
+  endfunction
+
+  // A send is valid and s_ready high in the cycle before a clk_sys edge
+  // outside rst_sys; the command ends in the first later cycle with s_ready
+  // high (end_t: the edge that closes that cycle).
+  typedef struct {
+    longint t;
+    logic [73:0] data;
+    longint end_t;
+  } cmd_send_t;
+  cmd_send_t cmd_log[$];
+  bit cmd_log_on = 1'b0;
+  // The first cycle with s_ready high at or after ready_watch_from.
+  longint ready_watch_from = NEVER;
+  longint ready_seen_t = -1;
+
+  // COMMIT acknowledge: 1 the COMMIT's send is awaited, 2 its end, 3 the
+  // first cycle from its end with the record register empty, 4 the COMMIT
+  // record must have entered at the edge that closed that cycle, 5 entered
+  // there, 6 not entered there (its late entry is still timed).
+  int ack_phase = 0;
+  logic [73:0] ack_word;
+  logic [31:0] ack_rec;
+  longint ack_send_t = -1;
+  longint ack_end_t = -1;
+  longint ack_free_t = -1;
+  longint ack_entry_t = -1;
+  bit ack_free_while_busy = 1'b0;
+  longint ack_evt_commit_t = -1;
+  longint ack_evt_read_t = -1;
+  logic prev_rec_valid = 1'b0;
+  logic prev_rec_taken = 1'b0;
+  // Records seen on m_evt while the command log runs (their order and
+  // timing are the scoreboard's), and the last READBACK of the latest count.
+  int n_evt_clear_refused = 0;
+  int n_evt_selftest = 0;
+  int evt_latest = -1;
+  longint prev_sys_edge_t = 0;
+
+  always @(posedge clk_sys) begin
+    logic send;
+    logic ready;
+    logic rec_valid;
+    logic [31:0] rec_data;
+    logic entered;
+    ready = u_dut.cmd_sys_ready;
+    send = !rst_sys && u_dut.cmd_sys_valid === 1'b1 && ready === 1'b1;
+    rec_valid = u_dut.cfg_rec_valid;
+    rec_data = u_dut.cfg_rec_data;
+    entered = rec_valid && (!prev_rec_valid || prev_rec_taken);
+    if (!rst_sys && ready === 1'b1 && $time >= ready_watch_from && ready_seen_t < 0)
+      ready_seen_t = $time;
+    if (!rst_sys && ready === 1'b1 && cmd_log.size() > 0 && cmd_log[cmd_log.size()-1].end_t < 0
+        && $time > cmd_log[cmd_log.size()-1].t)
+      cmd_log[cmd_log.size()-1].end_t = $time;
+    if (send && cmd_log_on) cmd_log.push_back('{t: $time, data: u_dut.cmd_sys_data, end_t: -1});
+    if (!rst_sys) begin
+      if (ack_phase == 4) begin
+        if (entered && rec_data == ack_rec) begin
+          ack_entry_t = ack_free_t;
+          ack_phase   = 5;
+        end else begin
+          fail($sformatf(
+               "COMMIT record %08h not in the record register at the first free edge %0t after its command ended at %0t (register %s %08h, s_ready %b)",
+               ack_rec,
+               ack_free_t,
+               ack_end_t,
+               rec_valid ? "holds" : "empty",
+               rec_data,
+               ready
+               ));
+          ack_phase = 6;
+        end
+      end else if (ack_phase == 6 && entered && rec_data == ack_rec) begin
+        ack_entry_t = prev_sys_edge_t;
+        $display("INFO t=%0t COMMIT record %08h entered %0t ps after the first free edge %0t",
+                 $time, ack_rec, ack_entry_t - ack_free_t, ack_free_t);
+        ack_phase = 7;
+      end
+      if (ack_phase == 3 && entered)
+        fail($sformatf(
+             "record %08h entered the record register ahead of the COMMIT record %08h (command ended at %0t)",
+             rec_data,
+             ack_rec,
+             ack_end_t
+             ));
+      if (ack_phase == 2 && $time > ack_send_t && ready === 1'b1) begin
+        ack_end_t = $time;
+        ack_phase = 3;
+      end
+      if (ack_phase == 3 && !rec_valid) begin
+        ack_free_t = $time;
+        ack_free_while_busy = !ready;
+        ack_phase = 4;
+      end
+      if (ack_phase == 1 && send) begin
+        string got = cmd_str(u_dut.cmd_sys_data);
+        string exp_word = cmd_str(ack_word);
+        if (u_dut.cmd_sys_data != ack_word)
+          fail($sformatf("first command word after the COMMIT: %s, expected %s", got, exp_word));
+        ack_send_t = $time;
+        ack_phase  = 2;
+      end
+      if (m_evt_valid && m_evt_ready && cmd_log_on) begin
+        if (m_evt_data[31:28] == 4'(T_CFG_ERROR) && m_evt_data[19:0] == CODE_CLEAR_REFUSED)
+          n_evt_clear_refused++;
+        if (m_evt_data[31:28] == 4'(T_SELFTEST)) n_evt_selftest++;
+        if (m_evt_data[31:28] == 4'(T_READBACK) && m_evt_data[26:20] == 7'(IDX_LATEST))
+          evt_latest = int'(m_evt_data[19:0]);
+      end
+      if (ack_phase >= 2 && m_evt_valid && m_evt_ready) begin
+        if (m_evt_data[31:28] == 4'(T_COMMIT) && ack_evt_commit_t < 0) ack_evt_commit_t = $time;
+        if (m_evt_data[31:28] == 4'(T_READBACK) && m_evt_data[26:20] == 7'(IDX_COMMITS)
+            && ack_evt_read_t < 0)
+          ack_evt_read_t = $time;
+      end
+    end
+    prev_rec_valid  = !rst_sys && rec_valid;
+    prev_rec_taken  = rec_valid && u_dut.cfg_rec_ready;
+    prev_sys_edge_t = $time;
+  end
+
+  // Wait for a point mid-window with at least n clk_ref cycles to the next
+  // boundary.
+  task automatic wait_room(input int n);
+    do wait_mid_window(); while (next_boundary_t < $time + longint'(n) * T_REF);
+  endtask
+
+  // An in-range set at the nominal clk_sys whose WINDOW differs from
+  // avoid's by at least 10, so that a window of either length is out of the
+  // other set's limits.
+  task automatic in_range_set(input set_t avoid, output set_t s);
+    int e;
+    do
+      s.window = int'($urandom_range(60, 300));
+    while (s.window > avoid.window - 10 && s.window < avoid.window + 10);
+    e = s.window * SPR;
+    s.low = e - int'($urandom_range(20, 80));
+    s.high = e + int'($urandom_range(20, 80));
+    s.period = int'($urandom_range(0, 4));
+  endtask
+
+  task automatic write_shadow(input set_t s);
+    cfg_send({IDX_LOW[7:0], 4'h0, 20'(s.low)});
+    cfg_send({IDX_HIGH[7:0], 4'h0, 20'(s.high)});
+    cfg_send({IDX_WINDOW[7:0], 8'h0, 16'(s.window)});
+    cfg_send({IDX_PERIOD[7:0], 8'h0, 16'(s.period)});
+  endtask
+
+  // Pipeline and ready, Resets, Bundle handshake: once the command bundle
+  // is back after the rst_ref released at t_rel (the first cycle with
+  // s_ready high from then), the first word sent is the due resync (command
+  // 0 with the active set), and the user command goes once, only after that
+  // resync has ended; any other word from t_start on is that same resync.
+  // Returns the number of resyncs sent from t_start to t_rel (in flight at
+  // the rst_ref and dropped by it).
+  int n_order_checks = 0;
+  int n_order_first_ok = 0;
+  int n_order_after_ok = 0;
+  int n_order_extra_resyncs = 0;
+  longint fig_order_return_max = 0;
+  task automatic check_resync_order(input longint t_start, input longint t_rel,
+                                    input set_t resync_set, input logic [73:0] user_word,
+                                    input string what, output int n_before);
+    logic [73:0] resync_word = cmd_word(CMD_SETTINGS, resync_set);
+    int first = -1;
+    int user = -1;
+    int n_user = 0;
+    n_before = 0;
+    foreach (cmd_log[i]) begin
+      string got = cmd_str(cmd_log[i].data);
+      if (cmd_log[i].t <= t_start) continue;
+      if (cmd_log[i].data == user_word) begin
+        n_user++;
+        if (user < 0) user = i;
+      end else if (cmd_log[i].data != resync_word)
+        fail($sformatf(
+             "%s: command word %s sent at %0t, neither the resync nor the command",
+             what,
+             got,
+             cmd_log[i].t
+             ));
+      if (cmd_log[i].t <= t_rel && cmd_log[i].data == resync_word) n_before++;
+      if (cmd_log[i].t > t_rel && first < 0) first = i;
+    end
+    n_order_checks += 3;
+    if (first < 0)
+      fail($sformatf("%s: no command word sent after rst_ref's release at %0t", what, t_rel));
+    else if (cmd_log[first].data != resync_word) begin
+      string got = cmd_str(cmd_log[first].data);
+      string exp_word = cmd_str(resync_word);
+      fail($sformatf(
+           "%s: first command word after the bundle's return (rst_ref released %0t, s_ready high %0t) sent at %0t is %s, expected the resync %s",
+           what,
+           t_rel,
+           ready_seen_t,
+           cmd_log[first].t,
+           got,
+           exp_word
+           ));
+    end else begin
+      n_order_first_ok++;
+      if (ready_seen_t >= 0 && cmd_log[first].t - ready_seen_t > fig_order_return_max)
+        fig_order_return_max = cmd_log[first].t - ready_seen_t;
+    end
+    if (n_user != 1)
+      fail($sformatf("%s: command %s sent %0d times", what, cmd_str(user_word), n_user));
+    else if (first >= 0 && cmd_log[first].data == resync_word) begin
+      if (user < first)
+        fail($sformatf(
+             "%s: command sent at %0t, before the resync of %0t",
+             what,
+             cmd_log[user].t,
+             cmd_log[first].t
+             ));
+      else if (cmd_log[first].end_t < 0 || cmd_log[user].t < cmd_log[first].end_t)
+        fail($sformatf(
+             "%s: command sent at %0t, before the resync sent at %0t ended (%0t)",
+             what,
+             cmd_log[user].t,
+             cmd_log[first].t,
+             cmd_log[first].end_t
+             ));
+      else begin
+        n_order_after_ok++;
+        n_order_extra_resyncs += user - first - 1;
+      end
+    end
+  endtask
+
+  localparam int ORDER_REPS_PER_KIND = 4;
+  localparam set_t ORDER_BASE_SET = '{low: 1550, high: 1650, window: 100, period: 0};
+  int n_order_reps = 0;
+  int n_order_kind[4] = '{0, 0, 0, 0};
+  int n_order_dropped = 0;
+  int n_order_commits_applied = 0;
+  int n_order_window_ok = 0;
+  int n_order_fault_cleared = 0;
+
+  // A user command waiting while the due resync is in flight, and a second
+  // rst_ref that drops that resync (Resets: user commands wait while a
+  // resync is due). kind 0 COMMIT, 1 CLEAR, 2 SELFTEST.
+  task automatic order_after_rst_ref(input int kind);
+    set_t old_set;
+    set_t new_set;
+    longint t_rel1;
+    longint t_rel2;
+    logic [73:0] user_word;
+    int idx;
+    int nb;
+    int n_before;
+    int guard;
+    string what;
+    commit_set(ORDER_BASE_SET);
+    if (kind == 0) begin
+      in_range_set(ORDER_BASE_SET, new_set);
+      wait_mid_window();
+      write_shadow(new_set);
+    end
+    wait_windows(2);
+    wait_ref(int'($urandom_range(0, ORDER_BASE_SET.window - 1)));
+    old_set = cfg_active;
+    case (kind)
+      0: begin
+        idx = IDX_COMMIT;
+        user_word = cmd_word(CMD_SETTINGS, new_set);
+        what = "COMMIT after rst_ref";
+      end
+      1: begin
+        idx = IDX_CLEARCMD;
+        user_word = cmd_word(CMD_CLEAR, old_set);
+        what = "CLEAR after rst_ref";
+      end
+      default: begin
+        idx = IDX_SELFTEST;
+        user_word = cmd_word(CMD_SELFTEST, old_set);
+        what = "SELFTEST after rst_ref";
+      end
+    endcase
+    cmd_log.delete();
+    pulse_rst_ref(int'($urandom_range(RST_MIN, RST_MIN + 2)));
+    t_rel1 = $time;
+    // The resync is sent and waits at the verdict for the first boundary;
+    // the command waits in the input register.
+    wait_ref(int'($urandom_range(10, 190)));
+    idle_pct = 0;
+    cfg_model_deferred = kind != 0;
+    cfg_send({8'(idx), 24'h0});
+    cfg_model_deferred = 1'b0;
+    idle_pct = 30;
+    wait_ref(int'($urandom_range(1, 10)) - 1);
+    pulse_rst_ref(int'($urandom_range(RST_MIN, RST_MIN + 2)));
+    t_rel2 = $time;
+    ready_seen_t = -1;
+    ready_watch_from = t_rel2;
+    // The resync of the set active before the command applies at the first
+    // boundary; the command goes after it (a COMMIT then applies at the
+    // next boundary, a CLEAR is taken in RUN, a SELFTEST arms).
+    if (kind == 0) begin
+      ref_pending_set = old_set;
+      ref_pending_is_commit = 1'b0;
+      ref_pending_from = 0;
+    end
+    nb = n_boundaries;
+    wait (n_boundaries != nb);
+    case (kind)
+      0: begin
+        ref_pending = 1'b1;
+        ref_pending_set = new_set;
+        ref_pending_is_commit = 1'b1;
+        ref_pending_from = $time + 8 * T_REF;
+      end
+      1: clear_model();
+      default: if (model_armed == 0) model_armed = 1;
+    endcase
+    wait_ref(40);
+    check_resync_order(t_rel1, t_rel2, old_set, user_word, what, n_before);
+    ready_watch_from = NEVER;
+    n_order_checks++;
+    if (n_before == 0)
+      fail($sformatf(
+           "%s: no resync sent between the two rst_ref releases (%0t, %0t)", what, t_rel1, t_rel2));
+    else n_order_dropped++;
+    if (kind == 0) begin
+      // Settings and COMMIT: the set applies at a boundary and the COMMIT
+      // record carries the next commit count.
+      guard = 0;
+      while ((commits_in_flight > 0 || commit_exp.size() > 0)
+             && guard < old_set.window + new_set.window + 100) begin
+        @(posedge clk_ref);
+        guard++;
+      end
+      n_order_checks++;
+      if (commit_exp.size() > 0 || commits_in_flight > 0)
+        fail($sformatf("%s: COMMIT not applied or its record not received", what));
+      else n_order_commits_applied++;
+      wait_mid_window();
+      cfg_send({8'h82, 24'h0});
+      cfg_send({8'h83, 24'h0});
+      cfg_send({8'h92, 24'h0});
+      // Measurement: the window after the one that applied the set runs
+      // with its WINDOW, so its count is WINDOW x SYS_PER_REF +-1.
+      wait_windows(1);
+      wait_mid_window();
+      evt_latest = -1;
+      cfg_send({8'h91, 24'h0});
+      guard = 0;
+      while (evt_latest < 0 && guard < 40) begin
+        @(posedge clk_ref);
+        guard++;
+      end
+      n_order_checks++;
+      if (evt_latest < new_set.window * SPR - 1 || evt_latest > new_set.window * SPR + 1)
+        fail($sformatf(
+             "%s: latest count %0d after the COMMIT of WINDOW %0d, expected %0d +-1",
+             what,
+             evt_latest,
+             new_set.window,
+             new_set.window * SPR
+             ));
+      else n_order_window_ok++;
+    end
+    n_order_kind[kind]++;
+    n_order_reps++;
+    wait_windows(2);
+    command(IDX_CLEARCMD);
+    wait_ref(20);
+    n_order_checks++;
+    if (fault !== 1'b0)
+      fail($sformatf("%s: fault set after the CLEAR that ends the repetition", what));
+    else n_order_fault_cleared++;
+  endtask
+
+  // The same with a pending resync: rst_sys, a CLEAR presented at once, and
+  // an rst_ref while the command bundle recovers.
+  task automatic order_after_rst_sys();
+    longint t_sys_rel;
+    longint t_rel = -1;
+    int nb;
+    int n_before;
+    int ref_offset = int'($urandom_range(1, 8));
+    string what = "CLEAR after rst_sys and rst_ref";
+    wait_windows(2);
+    wait_mid_window();
+    cmd_log.delete();
+    pulse_rst_sys(int'($urandom_range(RST_MIN, 40)));
+    t_sys_rel = $time;
+    fork
+      begin
+        idle_pct = 0;
+        cfg_model_deferred = 1'b1;
+        cfg_send({IDX_CLEARCMD[7:0], 24'h0});
+        cfg_model_deferred = 1'b0;
+        idle_pct = 30;
+      end
+      begin
+        wait_ref(ref_offset - 1);
+        pulse_rst_ref(int'($urandom_range(RST_MIN, RST_MIN + 2)));
+        t_rel = $time;
+        ready_seen_t = -1;
+        ready_watch_from = t_rel;
+      end
+    join
+    nb = n_boundaries;
+    wait (n_boundaries != nb);
+    clear_model();
+    wait_ref(40);
+    check_resync_order(t_sys_rel, t_rel, PARAM_SET, cmd_word(CMD_CLEAR, PARAM_SET), what, n_before);
+    $display(
+        "INFO %s: rst_sys released %0t, rst_ref %0d clk_ref edges later, released %0t; resyncs sent before: %0d",
+        what, t_sys_rel, ref_offset, t_rel, n_before);
+    ready_watch_from = NEVER;
+    if (n_before > 0) n_order_dropped++;
+    n_order_kind[3]++;
+    n_order_reps++;
+    wait_windows(2);
+    command(IDX_CLEARCMD);
+    wait_ref(20);
+    n_order_checks++;
+    if (fault !== 1'b0)
+      fail($sformatf("%s: fault set after the CLEAR that ends the repetition", what));
+    else n_order_fault_cleared++;
+  endtask
+
+  task automatic scenario_resync_order();
+    cmd_log_on = 1'b1;
+    for (int rep = 0; rep < 4 * ORDER_REPS_PER_KIND; rep++) begin
+      if (rep % 4 == 3) order_after_rst_sys();
+      else order_after_rst_ref(rep % 4);
+    end
+    cmd_log_on = 1'b0;
+    s_default_back();
+  endtask
+
+  // COMMIT acknowledged later, Pipeline and ready: a COMMIT dropped by
+  // rst_ref ends when the bundle is back; its record then enters the record
+  // register at the first edge with the register empty, ahead of any word's
+  // record, even when a second rst_ref has taken s_ready low again by then.
+  localparam int ACK_REPS = 8;
+  int n_ack_reps = 0;
+  int n_ack_checks = 0;
+  int n_ack_setup_ok = 0;
+  int n_ack_first_free = 0;
+  int n_ack_order_ok = 0;
+  int n_ack_free_while_busy = 0;
+  int n_ack_raise[4] = '{0, 0, 0, 0};
+
+  task automatic scenario_commit_ack();
+    int raise_start = int'($urandom_range(0, 3));
+    for (int rep = 0; rep < ACK_REPS; rep++) begin
+      set_t s;
+      int   rst1_delay = int'($urandom_range(6, 12));
+      int   rst1_len = int'($urandom_range(RST_MIN, RST_MIN + 2));
+      int   gap = int'($urandom_range(10, 14));
+      int   rst2_len = int'($urandom_range(RST_MIN, RST_MIN + 2));
+      int   raise_ref = (raise_start + rep) % 4;
+      int   raise_sys = int'($urandom_range(0, SPR - 1));
+      int   guard;
+      in_range_set(cfg_active, s);
+      wait_mid_window();
+      write_shadow(s);
+      wait_room(24);
+      idle_pct = 0;
+      sink_hold = 1'b1;
+      ack_rec = rec(T_COMMIT, 0, commit_count + 1);
+      ack_word = cmd_word(CMD_SETTINGS, s);
+      ack_evt_commit_t = -1;
+      ack_evt_read_t = -1;
+      ack_entry_t = -1;
+      ack_phase = 1;
+      cfg_send({IDX_COMMIT[7:0], 24'h0});
+      // Two READs of STATUS with m_evt_ready low: one READBACK in m_evt's
+      // output register, one in the record register.
+      cfg_send({8'h90, 24'h0});
+      cfg_send({8'h90, 24'h0});
+      fork
+        // A READ waiting from before the record register frees, so that it
+        // is taken at the first edge the register is free.
+        cfg_send({8'h92, 24'h0});
+        begin
+          repeat (2) @(posedge clk_sys);
+          n_ack_checks++;
+          if (!(m_evt_valid && !m_evt_ready && m_evt_data[31:28] == 4'(T_READBACK)
+                && u_dut.cfg_rec_valid && u_dut.cfg_rec_data[31:28] == 4'(T_READBACK)))
+            fail($sformatf(
+                 "COMMIT acknowledge: READBACKs not held in m_evt (%b %08h) and the record register (%b %08h)",
+                 m_evt_valid,
+                 m_evt_data,
+                 u_dut.cfg_rec_valid,
+                 u_dut.cfg_rec_data
+                 ));
+          else n_ack_setup_ok++;
+          repeat (rst1_delay - 2) @(posedge clk_sys);
+          pulse_rst_ref(rst1_len);
+          // Resets: rst_ref drops the COMMIT (no boundary came); the
+          // command ends once the bundle is back, and its record carries
+          // the next commit count; the resync brings its set.
+          commit_count++;
+          commits_in_flight--;
+          commit_exp.push_back('{value: ack_rec, mask: 32'hFFFF_FFFF, mandatory: 1'b1});
+          wait_ref(gap - 1);
+          fork
+            pulse_rst_ref(rst2_len);
+            begin
+              @(posedge clk_ref);
+              #1;
+              repeat (raise_ref) @(posedge clk_ref);
+              repeat (raise_sys) @(posedge clk_sys);
+              sink_hold = 1'b0;
+            end
+          join
+        end
+      join
+      idle_pct = 30;
+      guard = 0;
+      while ((ack_phase == 6 || ack_phase < 5 || ack_evt_commit_t < 0 || ack_evt_read_t < 0)
+             && guard < 400) begin
+        @(posedge clk_ref);
+        guard++;
+      end
+      n_ack_checks += 2;
+      if (ack_phase == 5) n_ack_first_free++;
+      else if (ack_phase < 5)
+        fail($sformatf(
+             "COMMIT acknowledge: no free record-register edge seen (phase %0d)", ack_phase));
+      if (ack_phase == 5 || ack_phase == 7) begin
+        if (ack_free_while_busy) n_ack_free_while_busy++;
+      end
+      if (ack_evt_commit_t < 0 || ack_evt_read_t < 0)
+        fail($sformatf(
+             "COMMIT acknowledge: COMMIT record (%0t) or READBACK of 0x92 (%0t) not on m_evt",
+             ack_evt_commit_t,
+             ack_evt_read_t
+             ));
+      else if (ack_evt_read_t < ack_evt_commit_t)
+        fail($sformatf(
+             "COMMIT acknowledge: READBACK of 0x92 on m_evt at %0t before the COMMIT record at %0t",
+             ack_evt_read_t,
+             ack_evt_commit_t
+             ));
+      else n_ack_order_ok++;
+      ack_phase = 0;
+      n_ack_raise[raise_ref]++;
+      n_ack_reps++;
+      wait_windows(3);
+      command(IDX_CLEARCMD);
+      wait_ref(20);
+      n_ack_checks++;
+      if (fault !== 1'b0)
+        fail("COMMIT acknowledge: fault set after the CLEAR that ends the repetition");
+    end
+    s_default_back();
+  endtask
+
   // ------------------------------------------------------------------ main
   int powerup_order = 0;
   longint powerup_ref_release_t = 0;
@@ -1734,6 +2313,8 @@ module tb_fmon_top;
       "config": scenario_config();
       "fifo_reset": scenario_fifo_reset();
       "periodic": scenario_periodic();
+      "resync_order": scenario_resync_order();
+      "commit_ack": scenario_commit_ack();
       default: fail({"unknown test ", test_name});
     endcase
     // Drain: let the last windows be classified and their records arrive.
@@ -1839,9 +2420,38 @@ module tb_fmon_top;
           n_selftests,
           n_st_status_checked
       );
+      "resync_order": begin
+        $display(
+            "FIGURE resync first after a dropped resync: %0d repetitions (COMMIT %0d, CLEAR %0d, SELFTEST %0d, rst_sys then rst_ref %0d); first word after the bundle's return the resync: %0d, command sent once after the resync ended: %0d (target all)",
+            n_order_reps, n_order_kind[0], n_order_kind[1], n_order_kind[2], n_order_kind[3],
+            n_order_first_ok, n_order_after_ok);
+        $display(
+            "FIGURE resync_order: resyncs in flight at the rst_ref: %0d, repeated resyncs before the command: %0d, s_ready back to resync sent max %0d ps, COMMITs with their record: %0d and their WINDOW measured: %0d, CFG_ERROR 7 / SELFTEST records seen: %0d / %0d, fault cleared after: %0d; %0d checks",
+            n_order_dropped, n_order_extra_resyncs, fig_order_return_max, n_order_commits_applied,
+            n_order_window_ok, n_evt_clear_refused, n_evt_selftest, n_order_fault_cleared,
+            n_order_checks);
+      end
+      "commit_ack":
+      $display(
+          "FIGURE COMMIT record at the first free record-register edge after its command ended: %0d of %0d repetitions, before the waiting READ's READBACK on m_evt: %0d (target all); register freed with s_ready low again: %0d; m_evt_ready raised 0/1/2/3 clk_ref cycles after the second rst_ref: %0d/%0d/%0d/%0d; set-ups reached %0d; %0d checks",
+          n_ack_first_free,
+          n_ack_reps,
+          n_ack_order_ok,
+          n_ack_free_while_busy,
+          n_ack_raise[0],
+          n_ack_raise[1],
+          n_ack_raise[2],
+          n_ack_raise[3],
+          n_ack_setup_ok,
+          n_ack_checks
+      );
       default: ;
     endcase
     if (test_name == "config" && fig_cfg_rate < 1.0) fail("config words not accepted one a cycle");
+    if (test_name == "resync_order" && n_order_reps != 4 * ORDER_REPS_PER_KIND)
+      fail("resync_order: not every repetition ran");
+    if (test_name == "commit_ack" && n_ack_reps != ACK_REPS)
+      fail("commit_ack: not every repetition ran");
     if (test_name == "fifo_reset" && n_lost_after_refusal < FIFO_RESET_EVENTS)
       fail("a FIFO write-side reset event without a checked lost mark");
     if (test_name == "periodic" && (n_st_periodic < 20 || n_st_status_checked < 12))

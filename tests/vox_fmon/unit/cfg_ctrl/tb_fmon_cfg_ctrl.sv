@@ -3,8 +3,9 @@
 // order, READBACK values, the command words sent on m_cmd (COMMIT, CLEAR,
 // SELFTEST, resyncs), the COMMIT record after the command is acknowledged,
 // SELFTEST_PERIOD (reset value the parameter, its rejects, carried in every
-// command word), the STATUS self-test count, rst_sys in operation and the
-// one-word-a-cycle figure.
+// command word), the STATUS self-test count, rst_sys in operation, a dropped
+// resync resent before a waiting user command, a COMMIT acknowledge held
+// while the bundle's s_ready falls again, and the one-word-a-cycle figure.
 
 module tb_fmon_cfg_ctrl;
 
@@ -118,6 +119,9 @@ module tb_fmon_cfg_ctrl;
   bit busy_hold = 1'b0;  // the next command keeps the bundle busy for BUNDLE_BUSY_MAX
   bit busy_commit = 1'b0;
   bit resync_expected = 1'b1;  // after rst_sys: a resync of the parameter set
+  set_t resync_set = PARAM_SET;  // the set the expected resync carries
+  bit drop_resync = 1'b0;  // the next resync is dropped by a rst_ref
+  bit resync_redo = 1'b0;  // a resync was dropped: the next word must be the resync
   int n_records = 0, n_cmds = 0, n_errors_by_code[8];
   int n_period_rejects = 0, n_status_counts = 0, n_period_commits = 0;
 
@@ -128,6 +132,16 @@ module tb_fmon_cfg_ctrl;
   // Command bundle word: LOW, HIGH, WINDOW, command, SELFTEST_PERIOD.
   function automatic logic [73:0] cmd_word(input int code, input set_t s);
     return {16'(s.period), 2'(code), 16'(s.window), 20'(s.high), 20'(s.low)};
+  endfunction
+
+  // The set a settings word carries.
+  function automatic set_t set_of(input logic [73:0] word);
+    set_t word_set;
+    word_set.low = int'(word[19:0]);
+    word_set.high = int'(word[39:20]);
+    word_set.window = int'(word[55:40]);
+    word_set.period = int'(word[73:58]);
+    return word_set;
   endfunction
 
   function automatic logic [7:0] gray_to_bin(input logic [7:0] g);
@@ -259,24 +273,49 @@ module tb_fmon_cfg_ctrl;
       commit_count = 0;
       commits_waiting = 0;
       resync_expected = 1'b1;
+      resync_set = PARAM_SET;
+      resync_redo = 1'b0;
     end else begin
       if (m_cmd_valid && m_cmd_ready) begin
+        logic [73:0] resync_word;
+        bit resync_late;
         n_cmds++;
-        if (resync_expected) begin
-          if (m_cmd_data !== cmd_word(0, active))
-            fail($sformatf("resync %h, model %h", m_cmd_data, cmd_word(0, active)));
-          resync_expected = 1'b0;
+        resync_word = cmd_word(0, resync_set);
+        // After a dropped resync the next word must be the resync again. A
+        // user command sent instead is reported once and then taken as the
+        // command it is; the resync is still expected.
+        resync_late = resync_expected && resync_redo && m_cmd_data !== resync_word;
+        if (resync_late) begin
+          fail($sformatf(
+               "first word after a dropped resync %h, not the resync %h", m_cmd_data, resync_word));
+          resync_redo = 1'b0;
+        end
+        if (resync_expected && !resync_late) begin
+          if (m_cmd_data !== resync_word)
+            fail($sformatf("resync %h, model %h", m_cmd_data, resync_word));
           busy_commit = 1'b0;
-          n_resyncs++;
-          // The reference domain clears its stale flag at the boundary that
-          // applies the resync, before the acknowledge returns.
-          settings_stale <= 1'b0;
+          if (drop_resync) begin
+            // A rst_ref drops it before the boundary: the settings stay
+            // stale, so the resync is due again when the bundle returns.
+            drop_resync = 1'b0;
+            resync_redo = 1'b1;
+            n_resync_drops++;
+          end else begin
+            resync_expected = 1'b0;
+            resync_redo = 1'b0;
+            n_resyncs++;
+            // The reference domain clears its stale flag at the boundary that
+            // applies the resync, before the acknowledge returns.
+            settings_stale <= 1'b0;
+          end
         end else if (cmd_exp.size() == 0) fail($sformatf("command %h sent, none due", m_cmd_data));
         else begin
           logic [73:0] e;
           e = cmd_exp.pop_front();
           busy_commit = cmd_is_commit.pop_front();
           if (m_cmd_data !== e) fail($sformatf("command %h, model %h", m_cmd_data, e));
+          // A resync still to come carries the set this COMMIT made active.
+          if (busy_commit) resync_set = set_of(e);
         end
         busy = busy_hold ? BUNDLE_BUSY_MAX : int'($urandom_range(BUNDLE_BUSY_MIN, BUNDLE_BUSY_MAX));
         busy_hold = 1'b0;
@@ -317,6 +356,7 @@ module tb_fmon_cfg_ctrl;
   end
   int rec_ready_pct = 100;
   int n_resyncs = 0;
+  int n_resync_drops = 0;
 
   // After rst_ref alone the reference domain raises settings stale:
   // cfg_ctrl resends its active set, with no record, before user commands.
@@ -324,7 +364,8 @@ module tb_fmon_cfg_ctrl;
     while (cmd_exp.size() != 0 || busy != 0 || resync_expected) @(posedge clk_sys);
     #1;
     resync_expected = 1'b1;
-    settings_stale  = 1'b1;
+    resync_set = active;
+    settings_stale = 1'b1;
     while (resync_expected) @(posedge clk_sys);
   endtask
 
@@ -346,11 +387,130 @@ module tb_fmon_cfg_ctrl;
     if (busy < BUNDLE_BUSY_MAX / 2) fail("directed resync case: the bundle freed too early");
     #1;
     resync_expected = 1'b1;
-    settings_stale  = 1'b1;
+    resync_set = active;
+    settings_stale = 1'b1;
     while (resync_expected) @(posedge clk_sys);
     if (cmd_exp.size() != 1) fail("directed resync case: the SELFTEST went before the resync");
     else n_resync_first++;
     idle_pct = saved_idle_pct;
+  endtask
+
+  // Waits until no command, resync or record is outstanding.
+  task automatic wait_quiet();
+    while (cmd_exp.size() != 0 || busy != 0 || resync_expected || rec_exp.size() != 0 ||
+           commits_waiting != 0 || m_rec_valid)
+      @(posedge clk_sys);
+  endtask
+
+  function automatic logic [31:0] user_command(input int kind);
+    case (kind)
+      0: return {8'h40, 24'h0};
+      1: return {8'h42, 24'h0};
+      default: return {8'h43, 24'h0};
+    endcase
+  endfunction
+
+  // Bundle handshake: the first cycle with the bundle's s_ready high after a
+  // send ends that command. A resync dropped by rst_ref leaves the settings
+  // stale, so from that cycle the resync is due again and goes before the
+  // COMMIT (kind 0), CLEAR (1) or SELFTEST (2) that waited meanwhile in the
+  // input register: the stand-in checks that the next word sent is the
+  // resync. With after_rst_sys the dropped resync is the one pending after
+  // rst_sys (the rst_ref comes while the bundle recovers).
+  int n_drop_resync_first = 0;
+  task automatic resync_drop_case(input int kind, input bit after_rst_sys);
+    int saved_idle_pct;
+    int saved_rec_pct;
+    int errors_before;
+    saved_idle_pct = idle_pct;
+    saved_rec_pct = rec_ready_pct;
+    idle_pct = 0;
+    rec_ready_pct = 100;
+    wait_quiet();
+    errors_before = errors;
+    if (after_rst_sys) begin
+      @(posedge clk_sys);
+      #1;
+      rst_sys = 1'b1;
+      // The rst_ref comes while the bundle recovers: the settings go stale.
+      settings_stale = 1'b1;
+      drop_resync = 1'b1;
+      busy_hold = 1'b1;
+      repeat (RST_MIN) @(posedge clk_sys);
+      #1;
+      rst_sys = 1'b0;
+    end
+    // A COMMIT of a set that differs from the active one, so that it cannot
+    // pass for the resync.
+    if (kind == 0) begin
+      send({8'h41, 24'h0});
+      send({8'h02, 8'h0, 16'(active.window == 100 ? 101 : 100)});
+    end
+    if (!after_rst_sys) begin
+      #1;
+      resync_set = active;
+      drop_resync = 1'b1;
+      busy_hold = 1'b1;
+      resync_expected = 1'b1;
+      settings_stale = 1'b1;
+    end
+    while (drop_resync) @(posedge clk_sys);
+    send(user_command(kind));
+    if (busy < 4) fail("directed drop case: the bundle returned before the user command waited");
+    while (resync_expected) @(posedge clk_sys);
+    if (cmd_exp.size() != 1) fail("directed drop case: the user command went before the resync");
+    else if (errors == errors_before) n_drop_resync_first++;
+    idle_pct = saved_idle_pct;
+    rec_ready_pct = saved_rec_pct;
+  endtask
+
+  // COMMIT acknowledged later: an ended COMMIT's acknowledge holds until the
+  // record register takes it, whatever the bundle's s_ready does after. A
+  // READBACK holds the record register while the COMMIT ends; then the
+  // bundle's s_ready falls again (a rst_ref while idle: the bundle recovers
+  // and the settings go stale). When the READBACK is taken at edge e the
+  // register is free in the cycle after, so the COMMIT record enters at edge
+  // e + 1 and is on m_rec at edge e + 2, with s_ready still low.
+  int n_ack_held = 0;
+  task automatic ack_hold_case();
+    int saved_idle_pct;
+    int saved_rec_pct;
+    saved_idle_pct = idle_pct;
+    saved_rec_pct = rec_ready_pct;
+    idle_pct = 0;
+    rec_ready_pct = 100;
+    wait_quiet();
+    send({8'h41, 24'h0});
+    rec_ready_pct = 0;
+    busy_hold = 1'b1;
+    send({8'h40, 24'h0});
+    send({8'h80, 24'h0});
+    // The stand-in counts the acknowledge one edge after s_ready returns.
+    while (commits_waiting == 0) @(posedge clk_sys);
+    repeat (4) @(posedge clk_sys);
+    if (!m_rec_valid || m_rec_data[31:28] != 4'(T_READBACK))
+      fail("directed acknowledge case: the READBACK does not hold the record register");
+    #1;
+    busy = BUNDLE_BUSY_MAX;
+    resync_expected = 1'b1;
+    resync_set = active;
+    settings_stale = 1'b1;
+    repeat (4) @(posedge clk_sys);
+    rec_ready_pct = 100;
+    do @(posedge clk_sys); while (!(m_rec_valid && m_rec_ready));
+    @(posedge clk_sys);
+    @(posedge clk_sys);
+    if (m_cmd_ready) fail("directed acknowledge case: the bundle returned before the check");
+    else if (!m_rec_valid || m_rec_data[31:28] != 4'(T_COMMIT))
+      fail($sformatf(
+           "directed acknowledge case: record register free, no COMMIT record next (%0b %08h)",
+           m_rec_valid,
+           m_rec_data
+           ));
+    else n_ack_held++;
+    while (resync_expected) @(posedge clk_sys);
+    idle_pct = saved_idle_pct;
+    rec_ready_pct = saved_rec_pct;
   endtask
 
   // ------------------------------------------------------------------ stimulus
@@ -420,6 +580,9 @@ module tb_fmon_cfg_ctrl;
         repeat (10) @(posedge clk_sys);
       end
       send(random_word());
+      if (i % 500 == 100) resync_drop_case((i / 500) % 3, 1'b0);
+      if (i % 500 == 300) ack_hold_case();
+      if (i % 1500 == 1200) resync_drop_case((i / 1500) % 3, 1'b1);
       if (i % 500 == 250) stale_resync();
       if (i % 500 == 400) stale_while_queued();
       if (i % 1500 == 700) begin
@@ -451,6 +614,14 @@ module tb_fmon_cfg_ctrl;
     if (commits_waiting != 0) fail($sformatf("%0d COMMIT records never made", commits_waiting));
     if (n_resyncs < NUM_WORDS / 500) fail("stale resyncs not all seen");
     if (n_resync_first != NUM_WORDS / 500) fail("resyncs ahead of a waiting command not all seen");
+    if (n_resync_drops != NUM_WORDS / 500 + NUM_WORDS / 1500)
+      fail($sformatf("dropped resyncs: %0d", n_resync_drops));
+    if (n_drop_resync_first != NUM_WORDS / 500 + NUM_WORDS / 1500)
+      fail($sformatf("resyncs resent first after a drop: %0d", n_drop_resync_first));
+    if (n_ack_held != NUM_WORDS / 500)
+      fail($sformatf("COMMIT acknowledges held across s_ready: %0d", n_ack_held));
+    $display("INFO dropped resyncs resent first: %0d, COMMIT acknowledges held: %0d",
+             n_drop_resync_first, n_ack_held);
     $display("INFO resyncs ahead of a waiting user command: %0d", n_resync_first);
     $display("INFO resyncs=%0d records=%0d commands=%0d codes 1/2/3/5/6 = %0d/%0d/%0d/%0d/%0d",
              n_resyncs, n_records, n_cmds, n_errors_by_code[1], n_errors_by_code[2],
