@@ -7,7 +7,7 @@ bound checkers, tests, SDC and flow settings, and is usable alone.
 | block | specification | what it is | state |
 |---|---|---|---|
 | `vox_scan` | `doc/spec.rst`, `doc/vox_scan.bsd` | IEEE 1149.1 TAP and boundary-scan register with a TCK stall guard | release 1.2 (see Release 1.2) |
-| `vox_fmon` | `doc/vox_fmon.rst` | clk_sys frequency and loss-of-clock monitor against a reference clock | release 1.0 (see Release 1.0 of vox_fmon) |
+| `vox_fmon` | `doc/vox_fmon.rst` | clk_sys frequency and loss-of-clock monitor against a reference clock | release 1.1 (see Release 1.1 of vox_fmon) |
 | `vox_xchk` | `doc/vox_xchk.rst` | two-out-of-two cross-checker for redundant output channels | release 1.0 (see Release 1.0 of vox_xchk) |
 | `vox_lbist` | `doc/vox_lbist.rst` | power-on pin-loopback self-test sequencer that drives a 1149.1 target from clk_sys | spec, RTL, checkers, unit and top-level tests; coverage, formal, mutants and pnr not run yet |
 | `vox_spi2jtag` | `doc/vox_spi2jtag.rst` | SPI-to-JTAG master for the safety processor | spec, RTL, checkers, top-level tests and a CRC unit test; coverage, formal, mutants and pnr not run yet |
@@ -316,8 +316,46 @@ seeds a test):
 | records under back-pressure | no silent loss | 0 silent losses (229 to 231 records a seed, 5 to 6 with lost) | `top-fmon-backpressure` |
 | config words accepted a cycle | 1 | 1.000 | `unit-fmon_cfg_ctrl`, `top-fmon-config` |
 | every reject code | as the model | codes 1, 2, 3, 5, 6, 7 seen, all as the model | `top-fmon-config` |
+| a resync dropped by rst_ref while a COMMIT, CLEAR or SELFTEST waits (and after rst_sys): the first word after the bundle's return | the resync, the command once after it | 16 of 16 repetitions a seed (4 of each kind and 4 after rst_sys) | `top-fmon-resync_order`, `unit-fmon_cfg_ctrl` |
+| an ended COMMIT's record with the record register busy and s_ready low again | enters at the first edge the register is empty, before any word's record | 8 of 8 repetitions a seed (6 with s_ready low again when the register frees) | `top-fmon-commit_ack`, `unit-fmon_cfg_ctrl` |
+
+### Release 1.1 (vox_fmon)
+
+Changes from 1.0 (ports, parameters, formats and the reference domain are
+unchanged; the changes are in `vox_fmon_cfg_ctrl`):
+
+- After a resync dropped by rst_ref, the resync goes before a COMMIT, CLEAR
+  or SELFTEST waiting in the input register. cfg_ctrl takes the first cycle
+  with the command bundle's s_ready high after a send as the end of that
+  command, so in an idle cycle a stale level is a due resync. In 1.0 a
+  waiting user command went in that first cycle, and the resync applied up
+  to a window late.
+- An ended COMMIT's acknowledge holds until the config front end takes it,
+  so a second rst_ref (s_ready low again) no longer withdraws it. The COMMIT
+  record enters at the first edge at which the record register is empty,
+  ahead of any word's record.
+- Checkers: the front end's acknowledge held until taken (COMMIT_ACK 1);
+  cfg_ctrl's due resync and acknowledge judged from the checker's own record
+  of the command bundle. Tests: `top-fmon-resync_order`,
+  `top-fmon-commit_ack` and new `unit-fmon_cfg_ctrl` cases; all three fail
+  on the 1.0 RTL.
+
+Each check below was run on the 1.1 RTL at the default parameters.
+
+| check | make target | what it ran | measured |
+|---|---|---|---|
+| lint, elab | `lint-vox_fmon`, `elab-vox_fmon` | Verilator, slang, Verible; Yosys elaboration | clean |
+| tests | `test-vox_fmon` | 7 unit targets and 12 top-level scenarios (those of 1.0, `resync_order` and `commit_ack`), fixed seeds | all pass |
+| coverage | `coverage-vox_fmon` | every unit test and every top-level scenario (first seed); 3 exclusions with reasons (`tests/coverage_exclusions_vox_fmon.txt`) | lines 402/402 (100 %), branches 187/187 (100 %), per file and overall, target 90 %; 42 of 42 cover points hit |
+| formal | `formal-vox_fmon` | the 6 tasks of 1.0 (none covers cfg_ctrl) | all PASS (abc pdr, complete proofs) |
+| mutants | `mutants-vox_fmon` | the 30 rows of 1.0, following their lines; c13 drawn again from the same file and pool, as its line (the reset of a flop that 1.1 removed) is gone, and its waiver with it (the table's header) | 30 killed, 0 equivalent, 0 waived |
+| layout | `pnr-vox_fmon` | stock ORFS through finish on ASAP7 at WC and BC, with the constraints of 1.0's second layout | pass: routed WNS WC 958.2 (clk_sys) / 6897.1 (clk_ref), BC 1436.3 / 7434.9 ps; WHS WC 79.6 / 78.4, BC 23.9 / 23.3 ps; crossings WC 2111.9 and 1480.8 ps; 0 DRC, 0 antenna, 0 of 5628 nets unrouted; 80 of 80 synchronizer flops intact; 5075 cells after synthesis (714.5 um^2), 707 hold buffers in clock-tree synthesis, 6029 instances after finish (784.3 um^2, 44.1 %); flow 1391 s (4 threads, loaded machine) |
+| netlist simulation | `pnr-vox_fmon` | `tests/netlist/fmon_netlist_tb.sv` in Icarus on the synthesized and routed netlist, from X | pass on both netlists: LOSS sets fault 166.0 clk_ref cycles after the last clk_sys edge (target <= 270), 6 of 6 records; from X, every control output known after reset, a RESTART refused in the write-side reset reported by lost (3 of 3 records) |
 
 ### Release 1.0 (vox_fmon)
+
+Kept as it was measured (the table below).
+
 
 | check | make target | what it ran | measured |
 |---|---|---|---|
@@ -663,6 +701,20 @@ A line each: what is missing or limited, and why.
   settled (about 19 of 31 reads a seed in `top-fmon-periodic`).
 - Formal: the verdict proof runs at one small set (WINDOW 16, RESP_TIMEOUT
   8) with the WINDOW field held fixed.
+- No formal task covers cfg_ctrl: the command order after a dropped resync
+  and the held COMMIT acknowledge are checked by simulation only (the
+  bound checker, `top-fmon-resync_order`, `top-fmon-commit_ack` and
+  `unit-fmon_cfg_ctrl`).
+- The top-level harness's model, on rst_ref, replaces a pending COMMIT by a
+  resync even while that COMMIT still waits in the input register, and takes
+  a COMMIT's set as active at its handshake rather than when it applies;
+  `top-fmon-resync_order` and `top-fmon-commit_ack` model their commands
+  themselves. Both scenarios and the cfg_ctrl checker read internal names of
+  `vox_fmon.v`, cfg_ctrl and the front end (a rename breaks the build). In
+  `top-fmon-commit_ack` 2 of 8 repetitions a seed free the record register
+  before s_ready falls again, so they do not hold the acknowledge; in the
+  rst_sys variant of `top-fmon-resync_order` an rst_ref can come before the
+  resync is sent (15 of 16 repetitions dropped one on seed 1).
 
 ### vox_xchk
 
