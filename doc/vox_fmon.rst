@@ -502,9 +502,10 @@ record being made in that cycle; an accepted COMMIT, CLEAR or SELFTEST needs
 the command bundle idle, no resync due (settings stale and none in flight)
 or pending, and no earlier COMMIT still waiting for its record (a COMMIT
 holds the channel, a resync included, until its record is made); a refused
-one applies at once with its CFG_ERROR. A due resync goes before any user command, so a stream of
-commands cannot delay it beyond the command in flight; a user command is
-offered to the bundle only in a cycle the bundle takes it. The common config
+one applies at once with its CFG_ERROR. A due resync goes before any user
+command, so a stream of commands cannot delay it beyond the command in
+flight; a user command is offered to the bundle only in a cycle the bundle
+takes it. The common config
 front end (``vox_cfg_front``, COMMIT_ACK 1, see ``doc/vox_common.rst``) holds
 the input and record registers: a command that waits for the bundle is its
 ``word_hold``, and the COMMIT record of an acknowledged commit its
@@ -688,8 +689,8 @@ Consequences, each intended:
 * rst_sys stops the count words. A rst_sys held across a boundary for more
   than the timeout gives LOSS: a clk_sys domain held in reset cannot vouch for
   its clock. So may a rst_sys that drops the count word in flight (a word
-  sent less than one clk_ref cycle before it is usually dropped). The first count word after
-  rst_sys is not complete and is not judged.
+  sent less than one clk_ref cycle before it is usually dropped). The first
+  count word after rst_sys is not complete and is not judged.
 * Once clk_sys has sampled rst_sys (at least two clk_sys edges with rst_sys
   high), the FIFO write side stays in reset while rst_sys is held, even with
   clk_sys stopped: records are refused and set lost; ``fault`` still works.
@@ -870,9 +871,8 @@ common ``vox_async_fifo_chk.sv``), compiled into every simulation with
   resync before user commands (a due resync judged from the checker's own
   record of the last command sent and the bundle's ``s_ready``), the COMMIT
   acknowledge held from its rise until taken, the record register never
-  overwritten, the
-  STATUS self-test count the binary of the synchronized Gray count, reset
-  values;
+  overwritten, the STATUS self-test count the binary of the synchronized
+  Gray count, reset values;
 * record FIFO: the common ``vox_async_fifo`` checker (Gray pointers, no write
   when full, no read when empty);
 * top: rst_ref and rst_sys held at least 4 cycles, ``fault_sys`` equal to
