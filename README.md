@@ -356,7 +356,6 @@ Each check below was run on the 1.1 RTL at the default parameters.
 
 Kept as it was measured (the table below).
 
-
 | check | make target | what it ran | measured |
 |---|---|---|---|
 | lint, elab | `lint-vox_fmon`, `elab-vox_fmon` | Verilator, slang, Verible; Yosys elaboration | clean |
