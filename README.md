@@ -104,13 +104,14 @@ PATH, as on the EDA image this project is developed on; it fails if any is
 missing. It needs no HOME.
 
 `.ci/run` (lint, test, elab, coverage, formal and mutants of every block
-named above) passed from a clean clone with an empty HOME in 36 min 39 s
+named above) passed from a clean clone with an empty HOME in 41 min 30 s
 on this 8-core machine (2.0 GHz Xeon) with nothing beside it: above the
-30-minute aim (an earlier run of the same checks, before the two
-record-edge tests of vox_spi2jtag, which add a few seconds, took 26 min
-33 s). Restricted to 2 cores (`taskset -c 0,1`, so `nproc` gives 2), it
-was cut by a 125-minute time-out in the mutants, with 89 of 90 mutants
-started: it does not fit a 120-minute limit on 2 cores (Known issues).
+30-minute aim (earlier runs of fewer tests took 36 min 39 s and 26 min
+33 s; where the time between them went was not measured). The run of
+36 min 39 s, restricted to 2 cores (`taskset -c 0,1`, so `nproc` gives
+2), was cut by a 125-minute time-out in the mutants, with 89 of 90
+mutants started: it does not fit a 120-minute limit on 2 cores (Known
+issues).
 No seed is marked xfail.
 
 ## Lint waivers
@@ -541,9 +542,9 @@ A line each: what is missing or limited, and why.
 
 ### CI time
 
-- `.ci/run` took 36 min 39 s on 8 cores (aim: 30 minutes) and does not end
-  within 120 minutes on 2 cores: cut at 125 minutes in the mutants (89 of
-  90 started). `/usr/bin/time` counted 1.22 cores in use on average (a
+- `.ci/run` took 41 min 30 s on 8 cores (aim: 30 minutes) and, in an
+  earlier run with fewer tests, did not end within 120 minutes on 2 cores:
+  cut at 125 minutes in the mutants (89 of 90 started). `/usr/bin/time` counted 1.22 cores in use on average (a
   lower bound: processes killed by the time-out are not counted); where
   the idle time falls was not measured.
 
